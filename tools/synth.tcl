@@ -1,0 +1,48 @@
+# ============================================================================
+# synth.tcl : gatesyn synthesis at the slow corner
+# ============================================================================
+lassign $argv top sdc out_dir
+
+# ============================================================================
+# Libraries and design
+# ============================================================================
+read_liberty {*}$::env(SYNTH_LIBS)
+set_dont_use $::env(SYNTH_DONT_USE)
+
+read_rtl -top $top -include $::env(SYNTH_INCLUDE) -define SYNTHESIS {*}$::env(SYNTH_SOURCES)
+
+# Both must be set before the constraints link the design. Without
+# same_polarity a register may be built as its complement, which the
+# equivalence check cannot match.
+set_reset_inputs rst_ni
+set_design_rules -same_polarity
+
+read_sdc $sdc
+
+# ============================================================================
+# Build
+# ============================================================================
+set_thread_count 2
+synthesize
+write_netlist $out_dir/$top.v
+
+# ============================================================================
+# Reports
+# ============================================================================
+report_results
+report_estimate
+report_checks -path_count 10
+report_cell_usage
+
+# worst_slack gives 1e30 when no path is timed, which means the clock or the
+# port delays did not apply.
+set setup_slack [worst_slack -max]
+if {$setup_slack > 1e29} {
+  puts "ERROR: no path is timed against the constraints"
+  exit 1
+}
+
+set summary [open $out_dir/summary.txt w]
+puts $summary [format "ideal_clock_setup_slack_ps %.1f" $setup_slack]
+puts $summary [format "cells %d" [llength [get_cells *]]]
+close $summary

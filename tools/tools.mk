@@ -1,0 +1,41 @@
+# ============================================================================
+# tools.mk : simulator and synthesis command lines
+# ============================================================================
+
+# ============================================================================
+# Simulator
+# ============================================================================
+SIM_TOOL   := poppy
+
+# Runs are single-threaded because make starts them side by side. The cache
+# keeps one compiled image per set of sources, so the tests of one testbench
+# compile it once.
+SIM_FLAGS   = --threads 1 --cache $(BUILD)/sim-cache
+
+# $(call sim_run,FILE_LIST,TOP,SEED,PLUSARGS)
+sim_run     = $(SIM_TOOL) sim $(SIM_FLAGS) -F $(1) --top $(2) --seed $(3) $(4)
+
+# ============================================================================
+# Elaboration check
+# ============================================================================
+ELAB_TOOL  := gatesyn
+
+# Without --rules and --no-latches the check passes latches, loops and bad
+# drivers. --portable applies the same rules to logic that no output reads.
+# $(call elab_check,TOP,FILE_LIST)
+elab_check  = $(ELAB_TOOL) lint --top $(1) --rules chip --no-latches --portable -D SYNTHESIS -F $(2)
+
+# ============================================================================
+# Synthesis
+# ============================================================================
+SYNTH_TOOL := gatesyn
+
+# The run record turns an SDC line that could not run into a failed run
+# instead of a warning. The script writes the slack of an ideal clock to the
+# summary, and FLOW-040 adds the slack estimated after layout.
+# $(call synth_run,TOP,SDC,OUT_DIR,LIBS,DONT_USE,INCLUDE_DIR,SOURCES)
+synth_run   = SYNTH_LIBS='$(4)' SYNTH_DONT_USE='$(5)' SYNTH_INCLUDE='$(6)' SYNTH_SOURCES='$(7)' \
+              $(SYNTH_TOOL) --run-record $(3)/run.json tools/synth.tcl $(1) $(2) $(3) \
+                > $(3)/synth.log 2>&1 \
+              && grep -h '\[FLOW-040\]' $(3)/synth.log \
+                 | sed 's/^.*\[FLOW-040\] /layout_estimate /' >> $(3)/summary.txt
