@@ -1,0 +1,205 @@
+# ============================================================================
+# Makefile : lint, tests, elaboration and synthesis
+# ============================================================================
+BUILD       ?= build
+JOBS        ?= $(shell nproc)
+PYTHON      ?= python3
+RUN_TIMEOUT ?= 900
+UNIT_SEED   ?= 1
+
+include tools/tools.mk
+
+.DEFAULT_GOAL := ci
+.PHONY: ci lint elab test synth clean
+
+# ============================================================================
+# Design
+# ============================================================================
+TOP          := kt_tc_top
+RTL_DIR      := rtl
+RTL_LIST     := $(RTL_DIR)/kt_tc.f
+RTL_SOURCES  := $(addprefix $(RTL_DIR)/,$(filter %.sv %.v,$(file < $(RTL_LIST))))
+LINT_WAIVERS := $(RTL_DIR)/lint/verilator.vlt
+SDC          := syn/kt_tc.sdc
+
+# ASAP7 slow corner: RVT cells, SS, NLDM
+FLOW_HOME    ?= /opt/orfs/flow
+LIB_DIR      := $(FLOW_HOME)/platforms/asap7/lib/NLDM
+SLOW_LIBS    := $(addprefix $(LIB_DIR)/,                      \
+                  asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib        \
+                  asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz  \
+                  asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz  \
+                  asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz      \
+                  asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz)
+DONT_USE     := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
+SYNTH_DIR    := $(BUILD)/synth
+
+# ============================================================================
+# Testbenches
+# ============================================================================
+UNITS        := $(patsubst dv/unit/%/,%,$(sort $(wildcard dv/unit/*/)))
+TB_LIST      := dv/tb/tb.f
+TB_TOP       := tb_top
+TEST_LIST    := dv/tb/tests.txt
+PCAP_CHECK   := dv/scripts/check_pcaps.py
+KNOWN_ISSUES := dv/known_issues.txt
+
+LOGS         := $(BUILD)/logs
+STATUS       := $(BUILD)/status
+OUT          := $(abspath $(BUILD))/out
+VLT_DIR      := $(BUILD)/verilator
+VLT_BIN      := $(VLT_DIR)/$(TB_TOP)
+VLT_FLAGS    := --binary --assert --timing --x-assign unique --x-initial unique
+
+# Each "name seed" line of the test list becomes the test id name-seed. Lines
+# that break the format are left out here and fail the test-list check.
+HASH         := \#
+TEST_LINE    := NF == 2 && $$1 ~ /^[A-Za-z0-9_]+$$/ && $$2 ~ /^[1-9][0-9]*$$/
+TESTS        := $(shell sed 's/$(HASH).*//' $(TEST_LIST) 2>/dev/null \
+                  | awk '$(TEST_LINE) && !seen[$$1 " " $$2]++ {print $$1 "-" $$2}')
+test_name     = $(firstword $(subst -, ,$(1)))
+test_seed     = $(lastword $(subst -, ,$(1)))
+test_args     = +TEST=$(call test_name,$(1)) +SEED=$(call test_seed,$(1)) +OUT_DIR=$(OUT)/$(2)/$(1)
+
+PREFLIGHT    := tools test-list unit-list
+RUNS         := $(UNITS:%=unit-%) $(TESTS:%=sim-%) $(TESTS:%=verilator-%) \
+                $(if $(wildcard $(PCAP_CHECK)),pcaps)
+
+# ============================================================================
+# Run verdict
+# ============================================================================
+# $(call run_sim,RUN,COMMAND) writes PASS or FAIL and a reason to the run's
+# status file. A run passes only if it exits 0 and its last summary line counts
+# at least one passed check and no failed one, so a testbench that stops early
+# or checks nothing fails.
+define run_sim
+timeout $(RUN_TIMEOUT) $(2) > $(LOGS)/$(1).log 2>&1; rc=$$?;                              \
+line=$$(grep -E '^[A-Za-z0-9_.]+: [0-9]+ passed, [0-9]+ failed' $(LOGS)/$(1).log | tail -n 1); \
+passed=$$(echo "$$line" | sed -E 's/^[^ ]+ ([0-9]+) passed.*/\1/');                     \
+failed=$$(echo "$$line" | sed -E 's/.* ([0-9]+) failed.*/\1/');                          \
+if   [ $$rc -eq 124 ];       then verdict="FAIL timed out after $(RUN_TIMEOUT) s";        \
+elif [ $$rc -ne 0 ];         then verdict="FAIL exit code $$rc";                          \
+elif [ -z "$$line" ];        then verdict="FAIL no summary line";                         \
+elif [ "$$failed" -ne 0 ];   then verdict="FAIL $$failed checks failed";                  \
+elif [ "$$passed" -eq 0 ];   then verdict="FAIL no check was made";                       \
+else verdict=PASS; fi;                                                                     \
+echo "$$verdict" > $(STATUS)/$(1)
+endef
+
+# ============================================================================
+# Lint and elaboration
+# ============================================================================
+lint:
+	verilator --lint-only -Wall $(LINT_WAIVERS) -F $(RTL_LIST) --top-module $(TOP)
+	slang -Werror -F $(RTL_LIST) --top $(TOP)
+
+elab:
+	$(call elab_check,$(TOP),$(RTL_LIST))
+
+# ============================================================================
+# Tests
+# ============================================================================
+# Every run records its verdict instead of stopping make, so one failure does
+# not hide the others. The pcap check reads what the top-level runs wrote and
+# goes after them.
+test:
+	@rm -rf $(STATUS) $(OUT) $(LOGS)
+	@mkdir -p $(STATUS) $(LOGS) $(OUT)
+	@$(MAKE) --no-print-directory -k -j$(JOBS) \
+	  $(addprefix $(STATUS)/,$(PREFLIGHT) $(filter-out pcaps,$(RUNS))) || true
+	@$(if $(filter pcaps,$(RUNS)),$(MAKE) --no-print-directory $(STATUS)/pcaps || true)
+	@passed=0; failed=0; known=0;                                                          \
+	for run in $(PREFLIGHT) $(RUNS); do                                                    \
+	  verdict=$$(cat $(STATUS)/$$run 2>/dev/null || echo "FAIL did not run");              \
+	  reason=$$(grep -E "^$$run[[:space:]]+[^[:space:]]" $(KNOWN_ISSUES) 2>/dev/null       \
+	            | head -n 1 | sed -E 's/^[^[:space:]]+[[:space:]]+//');                    \
+	  case "$$verdict" in                                                                  \
+	    PASS)                                                                              \
+	      [ -z "$$reason" ] || echo "note  $$run passes but is listed as a known issue";   \
+	      case " $(PREFLIGHT) " in                                                         \
+	        *" $$run "*) ;;                                                                \
+	        *) passed=$$((passed + 1)); echo "pass  $$run" ;;                              \
+	      esac ;;                                                                          \
+	    *)                                                                                 \
+	      if [ -n "$$reason" ]; then                                                       \
+	        known=$$((known + 1)); echo "known $$run: $${verdict#FAIL } ($$reason)";       \
+	      else                                                                             \
+	        failed=$$((failed + 1)); log=$(LOGS)/$$run.log;                               \
+	        [ -f $$log ] || log=;                                                          \
+	        echo "FAIL  $$run: $${verdict#FAIL }$${log:+ ($$log)}";                        \
+	      fi ;;                                                                            \
+	  esac;                                                                                \
+	done;                                                                                  \
+	[ $$known -eq 0 ] || echo "$$known known issues failed as listed in $(KNOWN_ISSUES)";  \
+	echo "test: $$passed passed, $$failed failed";                                         \
+	[ $$failed -eq 0 ]
+
+# Preflight: a missing tool, test list or testbench is a failure
+$(STATUS)/tools:
+	@missing="";                                                                           \
+	for tool in $(SIM_TOOL) verilator timeout $(if $(filter pcaps,$(RUNS)),$(PYTHON) tshark); do \
+	  command -v $$tool > /dev/null || missing="$$missing $$tool";                         \
+	done;                                                                                  \
+	if [ -n "$$missing" ]; then echo "FAIL missing:$$missing"; else echo PASS; fi > $@
+
+$(STATUS)/test-list:
+	@if [ ! -f $(TEST_LIST) ]; then echo "FAIL $(TEST_LIST) is missing"; else              \
+	  awk '{ sub(/#.*/, "") } NF == 0 { next }                                             \
+	       !($(TEST_LINE)) || seen[$$1 " " $$2]++ { bad = bad " " NR }                     \
+	       { count++ }                                                                     \
+	       END { if (bad != "") print "FAIL bad lines:" bad;                               \
+	             else if (count == 0) print "FAIL no test listed";                         \
+	             else print "PASS" }' $(TEST_LIST);                                        \
+	fi > $@
+
+$(STATUS)/unit-list:
+	@echo $(if $(UNITS),PASS,"FAIL no unit testbench in dv/unit") > $@
+
+# Unit testbenches, in the simulator
+$(STATUS)/unit-%:
+	@$(call run_sim,unit-$*,$(call sim_run,dv/unit/$*/tb.f,tb_$*,$(UNIT_SEED),+SEED=$(UNIT_SEED)))
+
+# Top-level tests, in the simulator
+$(STATUS)/sim-%:
+	@mkdir -p $(OUT)/sim/$*
+	@$(call run_sim,sim-$*,$(call sim_run,$(TB_LIST),$(TB_TOP),$(call test_seed,$*),$(call test_args,$*,sim)))
+
+# Top-level tests, in Verilator from one build; registers start from random
+# values drawn from the test's seed
+$(STATUS)/verilator-%: $(VLT_BIN)
+	@mkdir -p $(OUT)/verilator/$*
+	@$(call run_sim,verilator-$*,$(VLT_BIN) +verilator+seed+$(call test_seed,$*) +verilator+rand+reset+2 $(call test_args,$*,verilator))
+
+.PHONY: $(VLT_BIN)
+$(VLT_BIN):
+	@rm -f $@
+	@verilator $(VLT_FLAGS) -j $(JOBS) -F $(TB_LIST) --top-module $(TB_TOP) \
+	  --Mdir $(VLT_DIR) -o $(TB_TOP) > $(LOGS)/verilator-build.log 2>&1 \
+	  || { echo "Verilator build failed, see $(LOGS)/verilator-build.log"; exit 1; }
+
+# Egress pcaps of every top-level run, decoded independently
+$(STATUS)/pcaps:
+	@timeout $(RUN_TIMEOUT) $(PYTHON) $(PCAP_CHECK) $(OUT) > $(LOGS)/pcaps.log 2>&1;     \
+	rc=$$?; if [ $$rc -eq 0 ]; then echo PASS; else echo "FAIL exit code $$rc"; fi > $@
+
+# ============================================================================
+# Synthesis (not in CI)
+# ============================================================================
+synth:
+	@test -n "$(RTL_SOURCES)" || { echo "synth: no sources in $(RTL_LIST)"; exit 1; }
+	@for lib in $(SLOW_LIBS); do test -f $$lib || { echo "synth: $$lib is missing"; exit 1; }; done
+	@rm -rf $(SYNTH_DIR)
+	@mkdir -p $(SYNTH_DIR)
+	@$(call synth_run,$(TOP),$(SDC),$(SYNTH_DIR),$(SLOW_LIBS),$(DONT_USE),$(RTL_DIR),$(RTL_SOURCES)) \
+	  || { tail -n 20 $(SYNTH_DIR)/synth.log; echo "synth: failed, see $(SYNTH_DIR)"; exit 1; }
+	@sed 's/^/synth: /' $(SYNTH_DIR)/summary.txt
+
+# ============================================================================
+# CI
+# ============================================================================
+# All three run even after a failure, and the test summary comes last.
+ci:
+	@status=0; for target in lint elab test; do $(MAKE) --no-print-directory $$target || status=1; done; exit $$status
+
+clean:
+	rm -rf $(BUILD)

@@ -1,0 +1,4 @@
+// ============================================================================
+// lint/verilator.vlt : Verilator lint waivers
+// ============================================================================
+`verilator_config
