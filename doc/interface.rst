@@ -502,7 +502,8 @@ other byte is unchanged, and the frame length never changes.
 
 A corrected frame that ends earlier is a runt. It leaves unchanged and
 increments ``RUNT``. A corrected frame whose residence is out of range is not
-edited. It leaves unchanged and stomped, and increments ``RANGE_ERR``.
+edited. It leaves unchanged and stomped, and increments ``RANGE_ERR``. A runt
+whose residence is out of range counts as both and is stomped.
 
 The UDP checksum ``HC`` is updated incrementally in one's-complement
 arithmetic over the four 16-bit words ``m0..m3`` of the old and ``m0'..m3'`` of
@@ -727,7 +728,7 @@ Counters are 32 bits wide, read-only, and saturate at 0xFFFF_FFFF. A write of
      - corrected frame with its residence out of range
    * - 0x078
      - ``RUNT``
-     - corrected frame that ended inside its correctionField
+     - corrected frame that ended before the end of its correctionField
    * - 0x07C
      - ``FAB_GAP``
      - cut frame (section 6.7)
