@@ -659,7 +659,10 @@ The link delay is 40 bits wide and is taken as a pair. A write of
 ``LINK_DELAY_LO`` only stages the low word. A write of ``LINK_DELAY_HI`` makes
 the link delay ``{written bits 7:0, staged low word}`` in one step.
 ``LINK_DELAY_LO`` reads back the staged word and ``LINK_DELAY_HI`` the live
-bits 39:32.
+bits 39:32. A write of ``LINK_DELAY_HI`` with ``apb_pstrb_i[0]`` low still
+loads the staged low word and keeps bits 39:32. A write of ``COUNTER_CTRL``
+clears the counters only when ``apb_pstrb_i[0]`` is set and never signals an
+error.
 
 7.3 When configuration takes effect
 -----------------------------------
@@ -756,8 +759,9 @@ The outcome of requests that meet on one register or resource is listed below.
      - The frame uses the old value
    * - Counter clear and an event of that counter
      - The counter is 0 afterwards
-   * - Read of a counter and a clear or an event
-     - The read returns the value before the clear or event
+   * - Read of a counter whose access phase ends in the cycle of an event
+     - The read returns the value before the event. An event in the setup
+       cycle of the read is seen
    * - Write of ``LINK_DELAY_LO`` then ``LINK_DELAY_HI`` in consecutive accesses
      - The pair takes effect at the end of the ``LINK_DELAY_HI`` access
    * - ``mac_tx_ready_i`` falls in the cycle of an admission
