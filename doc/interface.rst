@@ -796,16 +796,18 @@ instance path below ``kt_tc_top``.
      - 68
      - Product ``P``
    * - ``u_residence.scaled_q``
-     - 64
+     - 28
      - Rounded scaled term ``floor((P + 2^40) / 2^41)``
    * - ``u_residence.hold_q``
-     - 
-     - Delta holding register (``delta_e2e`` and ``delta_sync``)
+     - 155
+     - Delta holding register, ``kt_hold_t``, of which the fields
+       ``delta_e2e`` and ``delta_sync`` are injection points
    * - ``u_adder.sum_q``
      - 65
      - Sum of the old correctionField and the delta
 
-An upset of any bit of the product, scaled term, delta or sum register between
+An upset of any bit of the residence, product, scaled term, delta or sum
+register between
 its write and its last read is detected. An upset of a multiplier operand
 register escapes when the other operand is 0 modulo 651, so about one upset in
 651 escapes with random operands.
