@@ -5,7 +5,7 @@
 
 // The assertion macros read rst_ni as a level in disable iff, which Verilator
 // reports as a reset used both asynchronously and synchronously.
-lint_off -rule SYNCASYNCNET -match "*rst_ni*"
+lint_off -rule SYNCASYNCNET -file "*" -match "*rst_ni*"
 
 // Package constants also serve the testbench and the register header.
-lint_off -rule UNUSEDPARAM -file "*/kt_pkg.sv"
+lint_off -rule UNUSEDPARAM -file "*kt_pkg.sv"
