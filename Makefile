@@ -199,7 +199,53 @@ synth:
 # ============================================================================
 # All three run even after a failure, and the test summary comes last.
 ci:
-	@status=0; for target in lint elab test; do $(MAKE) --no-print-directory $$target || status=1; done; exit $$status
+	@status=0; for target in lint elab formal test; do $(MAKE) --no-print-directory $$target || status=1; done; exit $$status
 
 clean:
 	rm -rf $(BUILD)
+# ============================================================================
+# Formal proofs
+# ============================================================================
+# Each job formal/NAME.sby has the tasks prove and cover and the harness
+# formal/NAME_props.sv. A job passes only if every task ends in PASS and the
+# proof and the cover run hold as many assertions and covers as the harness
+# declares, so a property dropped on reading cannot pass unnoticed. An
+# unreached cover fails its task.
+FORMAL_JOBS := $(patsubst formal/%.sby,%,$(wildcard formal/*.sby))
+FORMAL_DIR  := $(abspath $(BUILD))/formal
+
+.PHONY: formal
+formal:
+	@command -v sby > /dev/null || { echo "formal: sby is missing"; exit 1; }
+	@test -n "$(FORMAL_JOBS)" || { echo "formal: no job in formal/"; exit 1; }
+	@rm -rf $(FORMAL_DIR)
+	@mkdir -p $(FORMAL_DIR)
+	@passed=0; failed=0;                                                                     \
+	for job in $(FORMAL_JOBS); do                                                            \
+	  start=$$(date +%s);                                                                    \
+	  (cd formal && timeout $(RUN_TIMEOUT) sby -f -j 2 --prefix $(FORMAL_DIR)/$$job $$job.sby) \
+	    > $(FORMAL_DIR)/$$job.log 2>&1; rc=$$?;                                              \
+	  seconds=$$(( $$(date +%s) - start ));                                                  \
+	  asserts=$$(grep -cE '^ *[A-Za-z0-9_]+: *assert property' formal/$${job}_props.sv);      \
+	  covers=$$(grep -cE '^ *[A-Za-z0-9_]+: *cover property' formal/$${job}_props.sv);        \
+	  proved=$$(grep -c '^ *cell .assert ' $(FORMAL_DIR)/$${job}_prove/model/design_prep.il 2>/dev/null); \
+	  reached=$$(grep -c '^ *cell .cover ' $(FORMAL_DIR)/$${job}_cover/model/design_prep.il 2>/dev/null); \
+	  states=$$(cat $(FORMAL_DIR)/$${job}_prove/status $(FORMAL_DIR)/$${job}_cover/status 2>/dev/null \
+	            | awk '{print $$1}' | sort -u | tr '\n' ' ');                               \
+	  if   [ $$rc -eq 124 ];              then verdict="timed out after $(RUN_TIMEOUT) s";   \
+	  elif [ $$rc -ne 0 ];                then verdict="sby exit code $$rc";                 \
+	  elif [ "$$states" != "PASS " ];     then verdict="task status $$states";               \
+	  elif [ $$asserts -eq 0 ] || [ "$$proved" != "$$asserts" ]; then                        \
+	    verdict="$${proved:-0} of $$asserts assertions in the proof";                        \
+	  elif [ "$$reached" != "$$covers" ]; then verdict="$${reached:-0} of $$covers covers in the cover run"; \
+	  else verdict=PASS; fi;                                                                 \
+	  if [ "$$verdict" = PASS ]; then                                                        \
+	    passed=$$((passed + 1));                                                             \
+	    echo "pass  formal-$$job: $$asserts assertions proved, $$covers covers reached, $$seconds s"; \
+	  else                                                                                   \
+	    failed=$$((failed + 1));                                                             \
+	    echo "FAIL  formal-$$job: $$verdict ($(FORMAL_DIR)/$$job.log)";                      \
+	  fi;                                                                                    \
+	done;                                                                                    \
+	echo "formal: $$passed passed, $$failed failed";                                         \
+	[ $$failed -eq 0 ]
