@@ -569,8 +569,8 @@ A frame is stomped (``mac_tx_stomp_o`` on its last beat) when any of the
 following holds: it was cut, its fabric last beat had ``err`` set, it is a
 corrected frame with its residence out of range, or it is edited and a residue
 check failed. The bytes of a stomped frame outside the correctionField and the
-UDP checksum are unchanged. Those two fields carry either their old or their
-new value.
+UDP checksum are unchanged. Those two fields carry their old value, their new
+value or, after an upset, a wrong value.
 
 7 Registers
 ===========

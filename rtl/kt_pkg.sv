@@ -302,6 +302,32 @@ package kt_pkg;
   } kt_hold_t;
 
   // ==========================================================================
+  // Egress edit plan, one per frame from admission to the MAC port
+  // ==========================================================================
+  localparam int unsigned KT_AGE_W = 5;   // cycles since admission, saturating
+
+  typedef struct packed {
+    logic                    valid;
+    logic [KT_AGE_W-1:0]     age;
+    logic [KT_TAG_W-1:0]     tag;
+    kt_mode_e                mode;
+    logic                    open;       // beats still entering the delay line
+    logic                    cut;
+    logic                    decided;    // parser verdict received
+    logic                    corrected;
+    kt_encap_e               encap;
+    logic [KT_BEATIDX_W-1:0] corr_beat;  // beat holding the last correction byte
+    logic [2:0]              corr_lane;  // lane of the first correction byte
+    logic [1:0]              csum_word;  // 16-bit word of the UDP checksum
+    logic                    complete;   // whole correctionField arrived
+    logic                    in_range;
+    logic                    edit;
+    logic                    fail;       // residue failure of an edited frame
+    logic                    corr_err;   // correction check failure
+    logic                    saturated;
+  } kt_plan_t;
+
+  // ==========================================================================
   // Counter events, one-cycle pulses
   // ==========================================================================
   typedef struct packed {

@@ -51,4 +51,261 @@ module kt_tc_top
   output logic                 apb_pslverr_o
 );
 
+  // ==========================================================================
+  // Configuration and counters
+  // ==========================================================================
+  kt_cfg_t    cfg;
+  kt_events_t events;
+
+  kt_apb_regs u_regs (
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .apb_psel_i    (apb_psel_i),
+    .apb_penable_i (apb_penable_i),
+    .apb_pwrite_i  (apb_pwrite_i),
+    .apb_paddr_i   (apb_paddr_i),
+    .apb_pwdata_i  (apb_pwdata_i),
+    .apb_pstrb_i   (apb_pstrb_i),
+    .apb_pprot_i   (apb_pprot_i),
+    .apb_prdata_o  (apb_prdata_o),
+    .apb_pready_o  (apb_pready_o),
+    .apb_pslverr_o (apb_pslverr_o),
+    .cfg_o         (cfg),
+    .events_i      (events)
+  );
+
+  // ==========================================================================
+  // Ingress path
+  // ==========================================================================
+  logic ing_frame_in;
+  logic ing_frame_out;
+  logic ing_fcs_err;
+  logic ing_drop_beat;
+
+  kt_ingress_tagger u_ingress (
+    .clk_i           (clk_i),
+    .rst_ni          (rst_ni),
+    .mac_rx_tvalid_i (mac_rx_tvalid_i),
+    .mac_rx_tdata_i  (mac_rx_tdata_i),
+    .mac_rx_tkeep_i  (mac_rx_tkeep_i),
+    .mac_rx_tlast_i  (mac_rx_tlast_i),
+    .mac_rx_tuser_i  (mac_rx_tuser_i),
+    .cfg_i           (cfg),
+    .fab_tx_tvalid_o (fab_tx_tvalid_o),
+    .fab_tx_tdata_o  (fab_tx_tdata_o),
+    .fab_tx_tkeep_o  (fab_tx_tkeep_o),
+    .fab_tx_tlast_o  (fab_tx_tlast_o),
+    .fab_tx_tuser_o  (fab_tx_tuser_o),
+    .ev_frame_in_o   (ing_frame_in),
+    .ev_frame_out_o  (ing_frame_out),
+    .ev_fcs_err_o    (ing_fcs_err),
+    .ev_drop_beat_o  (ing_drop_beat)
+  );
+
+  // ==========================================================================
+  // Egress admission and residence
+  // ==========================================================================
+  kt_beat_t egr_beat;
+  logic     egr_cut;
+  logic     ctx_valid;
+  kt_ctx_t  ctx;
+  logic     egr_frame_in;
+  logic     egr_drop_beat;
+  logic     fab_gap;
+
+  kt_egress_admit u_admit (
+    .clk_i           (clk_i),
+    .rst_ni          (rst_ni),
+    .time_i          (time_i),
+    .fab_rx_tvalid_i (fab_rx_tvalid_i),
+    .fab_rx_tready_o (fab_rx_tready_o),
+    .fab_rx_tdata_i  (fab_rx_tdata_i),
+    .fab_rx_tkeep_i  (fab_rx_tkeep_i),
+    .fab_rx_tlast_i  (fab_rx_tlast_i),
+    .fab_rx_tuser_i  (fab_rx_tuser_i),
+    .mac_ready_i     (mac_tx_ready_i),
+    .cfg_i           (cfg),
+    .beat_o          (egr_beat),
+    .cut_o           (egr_cut),
+    .ctx_valid_o     (ctx_valid),
+    .ctx_o           (ctx),
+    .ev_frame_in_o   (egr_frame_in),
+    .ev_drop_beat_o  (egr_drop_beat),
+    .ev_gap_o        (fab_gap)
+  );
+
+  kt_hold_t   hold;
+  logic       hold_mismatch;
+  logic [2:0] residence_residue_err;
+
+  kt_residence u_residence (
+    .clk_i            (clk_i),
+    .rst_ni           (rst_ni),
+    .ctx_valid_i      (ctx_valid),
+    .ctx_i            (ctx),
+    .hold_o           (hold),
+    .hold_mismatch_o  (hold_mismatch),
+    .ev_residue_err_o (residence_residue_err)
+  );
+
+  // ==========================================================================
+  // Egress parser
+  // ==========================================================================
+  logic                    verdict_valid;
+  kt_parse_t               verdict;
+  logic [KT_BEATIDX_W-1:0] verdict_beat;
+
+  kt_hdr_parser u_egr_parser (
+    .clk_i           (clk_i),
+    .rst_ni          (rst_ni),
+    .beat_i          (egr_beat),
+    .verdict_valid_o (verdict_valid),
+    .verdict_o       (verdict),
+    .verdict_beat_o  (verdict_beat)
+  );
+
+  // ==========================================================================
+  // Egress edit side
+  // ==========================================================================
+  kt_beat_t             egr_stage [1:KT_DELAY_STAGES];
+  logic                 corr_capture;
+  logic [2:0]           corr_lane;
+  logic                 corr_sync;
+  logic                 corr_start;
+  logic                 corr_check;
+  logic [KT_CORR_W-1:0] corr_old;
+  logic                 corr_ready;
+  logic [KT_CORR_W-1:0] corr_new;
+  logic                 corr_overflow;
+  logic                 corr_mismatch;
+  logic                 csum_capture;
+  logic [1:0]           csum_word;
+  logic                 csum_start;
+  logic                 csum_ipv4;
+  logic [KT_CSUM_W-1:0] csum_new;
+  logic                 csum_valid;
+  logic                 egr_frame_out;
+  logic                 corrected;
+  logic                 saturated;
+  logic                 correction_err;
+  logic                 range_err;
+  logic                 runt;
+  logic                 fab_err;
+
+  kt_delay_line u_delay (
+    .clk_i   (clk_i),
+    .rst_ni  (rst_ni),
+    .beat_i  (egr_beat),
+    .stage_o (egr_stage)
+  );
+
+  kt_corr_adder u_adder (
+    .clk_i            (clk_i),
+    .rst_ni           (rst_ni),
+    .capture_i        (corr_capture),
+    .lane_i           (corr_lane),
+    .sync_i           (corr_sync),
+    .head_data_i      (egr_stage[1].data),
+    .tail_data_i      (egr_beat.data),
+    .start_i          (corr_start),
+    .delta_e2e_i      (hold.delta_e2e),
+    .delta_e2e_res_i  (hold.delta_e2e_res),
+    .delta_sync_i     (hold.delta_sync),
+    .delta_sync_res_i (hold.delta_sync_res),
+    .check_i          (corr_check),
+    .old_o            (corr_old),
+    .ready_o          (corr_ready),
+    .new_o            (corr_new),
+    .overflow_o       (corr_overflow),
+    .mismatch_o       (corr_mismatch)
+  );
+
+  kt_csum_repair u_csum (
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .capture_i (csum_capture),
+    .word_i    (csum_word),
+    .data_i    (egr_stage[2].data),
+    .start_i   (csum_start),
+    .ipv4_i    (csum_ipv4),
+    .old_i     (corr_old),
+    .new_i     (corr_new),
+    .csum_o    (csum_new),
+    .valid_o   (csum_valid)
+  );
+
+  kt_lane_editor u_editor (
+    .clk_i            (clk_i),
+    .rst_ni           (rst_ni),
+    .ctx_valid_i      (ctx_valid),
+    .ctx_tag_i        (ctx.tag),
+    .ctx_mode_i       (ctx.mode),
+    .intake_valid_i   (egr_beat.valid),
+    .intake_sof_i     (egr_beat.sof),
+    .intake_last_i    (egr_beat.last),
+    .intake_keep_i    (egr_beat.keep),
+    .intake_cut_i     (egr_cut),
+    .verdict_valid_i  (verdict_valid),
+    .verdict_i        (verdict),
+    .verdict_beat_i   (verdict_beat),
+    .hold_valid_i     (hold.valid),
+    .hold_tag_i       (hold.tag),
+    .hold_mode_i      (hold.mode),
+    .hold_in_range_i  (hold.in_range),
+    .hold_check_err_i (hold.check_err),
+    .hold_mismatch_i  (hold_mismatch),
+    .capture_o        (corr_capture),
+    .corr_lane_o      (corr_lane),
+    .sync_o           (corr_sync),
+    .start_o          (corr_start),
+    .check_o          (corr_check),
+    .sum_ready_i      (corr_ready),
+    .new_corr_i       (corr_new),
+    .overflow_i       (corr_overflow),
+    .corr_mismatch_i  (corr_mismatch),
+    .csum_capture_o   (csum_capture),
+    .csum_word_o      (csum_word),
+    .csum_start_o     (csum_start),
+    .ipv4_o           (csum_ipv4),
+    .csum_i           (csum_new),
+    .csum_valid_i     (csum_valid),
+    .beat_i           (egr_stage[KT_DELAY_STAGES]),
+    .mac_tx_tvalid_o  (mac_tx_tvalid_o),
+    .mac_tx_tdata_o   (mac_tx_tdata_o),
+    .mac_tx_tkeep_o   (mac_tx_tkeep_o),
+    .mac_tx_tlast_o   (mac_tx_tlast_o),
+    .mac_tx_stomp_o   (mac_tx_stomp_o),
+    .ev_frame_out_o   (egr_frame_out),
+    .ev_corrected_o   (corrected),
+    .ev_saturated_o   (saturated),
+    .ev_corr_err_o    (correction_err),
+    .ev_range_err_o   (range_err),
+    .ev_runt_o        (runt),
+    .ev_fab_err_o     (fab_err)
+  );
+
+  // ==========================================================================
+  // Counter events
+  // ==========================================================================
+  always_comb begin
+    events                                = '0;
+    events.ing_frame_in                   = ing_frame_in;
+    events.ing_frame_out                  = ing_frame_out;
+    events.ing_fcs_err                    = ing_fcs_err;
+    events.ing_drop_beat                  = ing_drop_beat;
+    events.egr_frame_in                   = egr_frame_in;
+    events.egr_frame_out                  = egr_frame_out;
+    events.egr_drop_beat                  = egr_drop_beat;
+    events.corrected                      = corrected;
+    events.saturated                      = saturated;
+    events.residue_err[KT_CHK_RESIDENCE]  = residence_residue_err[KT_CHK_RESIDENCE];
+    events.residue_err[KT_CHK_PRODUCT]    = residence_residue_err[KT_CHK_PRODUCT];
+    events.residue_err[KT_CHK_DELTA]      = residence_residue_err[KT_CHK_DELTA];
+    events.residue_err[KT_CHK_CORRECTION] = correction_err;
+    events.range_err                      = range_err;
+    events.runt                           = runt;
+    events.fab_gap                        = fab_gap;
+    events.fab_err                        = fab_err;
+  end
+
 endmodule
