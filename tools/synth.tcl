@@ -23,6 +23,12 @@ read_sdc $sdc
 # Build
 # ============================================================================
 set_thread_count 2
+
+# gatesyn spends on area whatever time its estimate of the layout leaves. The
+# slack with ideal clocks, which the summary also reports, ran up to 4% of the
+# period behind that estimate on long carry chains, so the build aims at 95%
+# of the period and both figures keep a margin.
+set_layout_estimate -figures {aim 0.95}
 synthesize
 write_netlist $out_dir/$top.v
 
