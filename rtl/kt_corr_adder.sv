@@ -72,9 +72,12 @@ module kt_corr_adder
   // ==========================================================================
   // An incoming maximum must leave unchanged and uncounted, so the sum takes
   // the old value and the prediction leaves out the delta. The old value is
-  // chosen after the adders to keep the compare off the carry chain.
+  // chosen after the adders to keep the compare off the carry chain. The high
+  // stage takes the delta variant from a register of its own, because one
+  // select for all 64 bits fans out ahead of both carry chains.
   logic                    high_q;
   logic                    sync_q;
+  logic                    high_sync_q;
   logic                    ready_q;
   logic                    keep_max;
   logic    [KT_CORR_W-1:0] delta;
@@ -82,7 +85,9 @@ module kt_corr_adder
 
   assign keep_max = (old_q == KT_CORR_MAX);
 
-  assign delta = sync_q ? delta_sync_i : delta_e2e_i;
+  assign delta[HALF_W-1:0] = sync_q ? delta_sync_i[HALF_W-1:0] : delta_e2e_i[HALF_W-1:0];
+  assign delta[KT_CORR_W-1:HALF_W] = high_sync_q ? delta_sync_i[KT_CORR_W-1:HALF_W]
+                                                 : delta_e2e_i[KT_CORR_W-1:HALF_W];
 
   always_comb begin
     delta_res = sync_q ? delta_sync_res_i : delta_e2e_res_i;
@@ -128,14 +133,18 @@ module kt_corr_adder
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      high_q  <= 1'b0;
-      sync_q  <= 1'b0;
-      ready_q <= 1'b0;
+      high_q      <= 1'b0;
+      sync_q      <= 1'b0;
+      high_sync_q <= 1'b0;
+      ready_q     <= 1'b0;
     end else begin
       high_q  <= start_i;
       ready_q <= high_q || (ready_q && !start_i);
       if (capture_i) begin
         sync_q <= sync_i;
+      end
+      if (start_i) begin
+        high_sync_q <= sync_q;
       end
     end
   end

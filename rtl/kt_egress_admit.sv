@@ -65,7 +65,6 @@ module kt_egress_admit
   logic                   stray;
   logic                   forward;
   logic                   cut;
-  logic                   frame_end;
 
   assign between         = !open_q && !discard_q;
   assign fab_rx_tready_o = !between || (ready_q && (credit_q < DRAIN));
@@ -75,7 +74,6 @@ module kt_egress_admit
   assign stray           = between && transfer && !fab_rx_tuser_i.sof;
   assign forward         = admit || (open_q && fab_rx_tvalid_i);
   assign cut             = open_q && !fab_rx_tvalid_i;
-  assign frame_end       = (forward && fab_rx_tlast_i) || cut;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -132,10 +130,18 @@ module kt_egress_admit
   logic [   LENGTH_W-1:0] length_q;
   logic [   LENGTH_W-1:0] length_d;
   logic [   LENGTH_W-1:0] frame_length;
-  logic [   LENGTH_W-1:0] pad;
-  logic [   CHARGE_W-1:0] charge;
-  logic [   CHARGE_W-1:0] credit_sum;
+  logic [   LENGTH_W-1:0] lacking;
+  logic [   CHARGE_W-1:0] credit_end;
+  logic [KT_CREDIT_W-1:0] credit_idle;
+  logic [KT_CREDIT_W-1:0] credit_first;
+  logic [KT_CREDIT_W-1:0] credit_cut;
+  logic [KT_CREDIT_W-1:0] credit_beat;
+  logic [KT_CREDIT_W-1:0] credit_tail;
   logic [KT_CREDIT_W-1:0] credit_d;
+
+  function automatic logic [KT_CREDIT_W-1:0] drain(input logic [CHARGE_W-1:0] credit);
+    return (credit > CHARGE_W'(DRAIN)) ? KT_CREDIT_W'(credit - CHARGE_W'(DRAIN)) : '0;
+  endfunction
 
   always_comb begin
     beat_bytes = '0;
@@ -150,20 +156,39 @@ module kt_egress_admit
     if (forward) begin
       frame_length = frame_length + LENGTH_W'(beat_bytes);
     end
-    pad      = (frame_length < MIN_FRAME) ? MIN_FRAME - frame_length : '0;
     length_d = (frame_length < MIN_FRAME) ? frame_length : MIN_FRAME;
   end
 
+  // The fabric's tvalid and tkeep arrive late, and tvalid also fans out to
+  // the whole input register. Every term that does not wait for them comes
+  // from registers, so only an add of the byte count, one compare and the
+  // final select follow them. A last beat pays for its bytes and the padding,
+  // which add up to what the frame still lacks of the minimum unless the beat
+  // is longer.
   always_comb begin
-    charge = '0;
+    lacking      = (length_q < MIN_FRAME) ? MIN_FRAME - length_q : '0;
+    credit_end   = CHARGE_W'(credit_q) + CHARGE_W'(cfg_i.overhead);
+    credit_idle  = drain(CHARGE_W'(credit_q));
+    credit_first = drain(credit_end + CHARGE_W'(MIN_FRAME));
+    credit_cut   = drain(credit_end + CHARGE_W'(lacking));
+    credit_beat  = drain(CHARGE_W'(credit_q) + CHARGE_W'(beat_bytes));
+    credit_tail  = drain(credit_end + CHARGE_W'(beat_bytes));
+
     if (forward) begin
-      charge = CHARGE_W'(beat_bytes);
+      if (!fab_rx_tlast_i) begin
+        credit_d = credit_beat;
+      end else if (admit) begin
+        credit_d = credit_first;
+      end else if (LENGTH_W'(beat_bytes) < lacking) begin
+        credit_d = credit_cut;
+      end else begin
+        credit_d = credit_tail;
+      end
+    end else if (cut) begin
+      credit_d = credit_cut;
+    end else begin
+      credit_d = credit_idle;
     end
-    if (frame_end) begin
-      charge = charge + CHARGE_W'(pad) + CHARGE_W'(cfg_i.overhead);
-    end
-    credit_sum = CHARGE_W'(credit_q) + charge;
-    credit_d   = (credit_sum > CHARGE_W'(DRAIN)) ? KT_CREDIT_W'(credit_sum - CHARGE_W'(DRAIN)) : '0;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

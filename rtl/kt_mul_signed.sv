@@ -16,18 +16,19 @@ module kt_mul_signed
   `include "kt_assert.svh"
 
   // ==========================================================================
-  // Operand split
+  // Stages
   // ==========================================================================
-  // The residence splits into two unsigned 18-bit halves and the rate ratio
-  // into an unsigned low and a signed high 16-bit half, so stage 1 is four
-  // 18x16 products. Stage 2 compresses them to sum and carry and resolves the
-  // low half, stage 3 resolves the high half with the carry.
+  // Stage 1 forms one row per rate-ratio bit (the residence masked by that
+  // bit) and compresses the rows to sum and carry, stage 2 resolves the low
+  // half and stage 3 the high half with the carry. The sign bit of the rate
+  // ratio weighs -2^31, so its row is complemented and the +1 of the
+  // complement is a row of its own. The rows are built by hand so that no
+  // carry chain follows the fan-out of the operand bits in stage 1.
   // verilog_format: off
-  localparam int unsigned RES_HALF_W = KT_RESMUL_W / 2;
-  localparam int unsigned RR_HALF_W  = KT_RR_W / 2;
-  localparam int unsigned PP_W       = RES_HALF_W + RR_HALF_W;
-  localparam int unsigned LOW_W      = PP_W;
-  localparam int unsigned HIGH_W     = KT_PROD_W - LOW_W;
+  localparam int unsigned ROWS   = KT_RR_W + 1;
+  localparam int unsigned NODES  = 3 * ROWS - 4;
+  localparam int unsigned LOW_W  = KT_PROD_W / 2;
+  localparam int unsigned HIGH_W = KT_PROD_W - LOW_W;
 
   localparam int unsigned STAGE_OPERAND = 0;
   localparam int unsigned STAGE_PARTIAL = 1;
@@ -36,8 +37,8 @@ module kt_mul_signed
   localparam int unsigned STAGES        = 4;
   // verilog_format: on
 
-  if (KT_RESMUL_W % 2 != 0 || KT_RR_W % 2 != 0 || HIGH_W != PP_W) begin : g_split_check
-    $error("kt_mul_signed: operand widths do not split into equal halves");
+  if (KT_PROD_W != KT_RESMUL_W + KT_RR_W) begin : g_width_check
+    $error("kt_mul_signed: product width is not the sum of the operand widths");
   end
 
   logic [     STAGES-1:0] valid_q;
@@ -56,85 +57,60 @@ module kt_mul_signed
   end
 
   // ==========================================================================
-  // Stage 1: partial products
+  // Stage 1: rows and carry-save tree
   // ==========================================================================
-  logic        [RES_HALF_W-1:0] res_low;
-  logic        [RES_HALF_W-1:0] res_high;
-  logic        [ RR_HALF_W-1:0] rr_low;
-  logic signed [ RR_HALF_W-1:0] rr_high;
-  logic signed [  RES_HALF_W:0] res_low_signed;
-  logic signed [  RES_HALF_W:0] res_high_signed;
+  logic [KT_PROD_W-1:0] node            [NODES];
+  logic [KT_PROD_W-1:0] partial_sum_q;
+  logic [KT_PROD_W-1:0] partial_carry_q;
 
-  logic        [      PP_W-1:0] pp_low_low_d;
-  logic        [      PP_W-1:0] pp_high_low_d;
-  logic signed [      PP_W-1:0] pp_low_high_d;
-  logic signed [      PP_W-1:0] pp_high_high_d;
-  logic        [      PP_W-1:0] pp_low_low_q;
-  logic        [      PP_W-1:0] pp_high_low_q;
-  logic signed [      PP_W-1:0] pp_low_high_q;
-  logic signed [      PP_W-1:0] pp_high_high_q;
+  // Sum and carry of a 3:2 compressor, carry already weighted
+  function automatic logic [2*KT_PROD_W-1:0] compress(
+      input logic [KT_PROD_W-1:0] a, input logic [KT_PROD_W-1:0] b, input logic [KT_PROD_W-1:0] c);
+    return {((a & b) | (a & c) | (b & c)) << 1, a ^ b ^ c};
+  endfunction
 
-  assign res_low         = op_res_q[RES_HALF_W-1:0];
-  assign res_high        = op_res_q[KT_RESMUL_W-1:RES_HALF_W];
-  assign rr_low          = op_rr_q[RR_HALF_W-1:0];
-  assign rr_high         = op_rr_q[KT_RR_W-1:RR_HALF_W];
-  assign res_low_signed  = {1'b0, res_low};
-  assign res_high_signed = {1'b0, res_high};
+  // The nodes form a queue: each compressor takes the three oldest and
+  // appends its sum and carry, which reduces the rows level by level.
+  always_comb begin
+    for (int bit_index = 0; bit_index < KT_RR_W - 1; bit_index++) begin
+      node[bit_index] = KT_PROD_W'(op_res_q & {KT_RESMUL_W{op_rr_q[bit_index]}}) << bit_index;
+    end
+    node[KT_RR_W-1] = KT_PROD_W'(~{1'b0, op_res_q & {KT_RESMUL_W{op_rr_q[KT_RR_W-1]}}})
+                   << (KT_RR_W - 1);
+    node[KT_RR_W] = KT_PROD_W'(1) << (KT_RR_W - 1);
 
-  assign pp_low_low_d    = res_low * rr_low;
-  assign pp_high_low_d   = res_high * rr_low;
-  assign pp_low_high_d   = res_low_signed * rr_high;
-  assign pp_high_high_d  = res_high_signed * rr_high;
+    for (int step = 0; step < ROWS - 2; step++) begin
+      {node[ROWS+2*step+1], node[ROWS+2*step]} =
+          compress(node[3*step], node[3*step+1], node[3*step+2]);
+    end
+  end
 
   always_ff @(posedge clk_i) begin
     if (valid_q[STAGE_OPERAND]) begin
-      pp_low_low_q   <= pp_low_low_d;
-      pp_high_low_q  <= pp_high_low_d;
-      pp_low_high_q  <= pp_low_high_d;
-      pp_high_high_q <= pp_high_high_d;
+      partial_sum_q   <= node[NODES-2];
+      partial_carry_q <= node[NODES-1];
     end
   end
 
   // ==========================================================================
-  // Stage 2: carry-save reduction and low half
+  // Stage 2: low half
   // ==========================================================================
-  logic [KT_PROD_W-1:0] addend_ll;
-  logic [KT_PROD_W-1:0] addend_hl;
-  logic [KT_PROD_W-1:0] addend_lh;
-  logic [KT_PROD_W-1:0] addend_hh;
-  logic [KT_PROD_W-1:0] csa1_sum;
-  logic [KT_PROD_W-1:0] csa1_carry;
-  logic [KT_PROD_W-1:0] csa2_sum;
-  logic [KT_PROD_W-1:0] csa2_carry;
-  logic [    LOW_W : 0] low_sum;
+  logic [ LOW_W : 0] low_sum;
 
-  logic [    LOW_W-1:0] low_q;
-  logic                 low_carry_q;
-  logic [   HIGH_W-1:0] high_sum_q;
-  logic [   HIGH_W-1:0] high_carry_q;
+  logic [ LOW_W-1:0] low_q;
+  logic              low_carry_q;
+  logic [HIGH_W-1:0] high_sum_q;
+  logic [HIGH_W-1:0] high_carry_q;
 
-  // Signed partial products are sign-extended to the product width
-  assign addend_ll = KT_PROD_W'(pp_low_low_q);
-  assign addend_hl = KT_PROD_W'(pp_high_low_q) << RES_HALF_W;
-  assign addend_lh = KT_PROD_W'(pp_low_high_q) << RR_HALF_W;
-  assign addend_hh = KT_PROD_W'(pp_high_high_q) << (RES_HALF_W + RR_HALF_W);
-
-  // Two levels of 3:2 compression
-  assign csa1_sum = addend_ll ^ addend_hl ^ addend_lh;
-  assign csa1_carry = ((addend_ll & addend_hl) | (addend_ll & addend_lh)
-                       | (addend_hl & addend_lh)) << 1;
-  assign csa2_sum = csa1_sum ^ csa1_carry ^ addend_hh;
-  assign csa2_carry = ((csa1_sum & csa1_carry) | (csa1_sum & addend_hh)
-                       | (csa1_carry & addend_hh)) << 1;
-
-  assign low_sum = (LOW_W + 1)'(csa2_sum[LOW_W-1:0]) + (LOW_W + 1)'(csa2_carry[LOW_W-1:0]);
+  assign low_sum = (LOW_W + 1)'(partial_sum_q[LOW_W-1:0])
+                 + (LOW_W + 1)'(partial_carry_q[LOW_W-1:0]);
 
   always_ff @(posedge clk_i) begin
     if (valid_q[STAGE_PARTIAL]) begin
       low_q        <= low_sum[LOW_W-1:0];
       low_carry_q  <= low_sum[LOW_W];
-      high_sum_q   <= csa2_sum[KT_PROD_W-1:LOW_W];
-      high_carry_q <= csa2_carry[KT_PROD_W-1:LOW_W];
+      high_sum_q   <= partial_sum_q[KT_PROD_W-1:LOW_W];
+      high_carry_q <= partial_carry_q[KT_PROD_W-1:LOW_W];
     end
   end
 

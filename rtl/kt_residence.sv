@@ -25,6 +25,7 @@ module kt_residence
   localparam int unsigned SCALED_W    = KT_PROD_W - KT_RR_FRAC + 1;
   localparam int unsigned DELTA_W     = KT_LINK_W + 2;
   localparam int unsigned REMAINDER_W = KT_RR_FRAC;
+  localparam int unsigned CARRIES     = 4;   // codes of the signed low carry
 
   // Cycles after admission, the context arrives in the first
   localparam int unsigned STAGE_RANGE   = 2;
@@ -49,8 +50,14 @@ module kt_residence
   // Cycle a+1: low residence and residues of the context
   // ==========================================================================
   logic    [               LOW_SUM_W-1:0] low_sum;
+  logic    [              HIGH_SUM_W-1:0] high_diff;
+  logic    [              HIGH_SUM_W-1:0] high_sum        [CARRIES];
+  logic    [                 CARRIES-1:0] high_zero_d;
+  logic    [                         1:0] high_wrap_d     [CARRIES];
   logic    [             KT_RESLOW_W-1:0] residence_q;
   logic    [                         1:0] low_carry_q;
+  logic    [                 CARRIES-1:0] high_zero_q;
+  logic    [                         1:0] high_wrap_q     [CARRIES];
   kt_res_t                                departure_res_q;
   kt_res_t                                ingress_res_q;
   kt_res_t                                link_res_q;
@@ -62,10 +69,26 @@ module kt_residence
                  - LOW_SUM_W'(ctx_i.ingress[KT_RESLOW_W-1:0])
                  + LOW_SUM_W'(ctx_i.latency);
 
+  // The upper 24 bits are summed here once for each value of that carry,
+  // which is known only at the end of the cycle, so the range check in a+2
+  // only selects ahead of its residue compare.
+  assign high_diff = HIGH_SUM_W'(ctx_i.departure[KT_TIME_W-1:KT_RESLOW_W])
+                   - HIGH_SUM_W'(ctx_i.ingress[KT_TIME_W-1:KT_RESLOW_W]);
+
+  always_comb begin
+    for (int carry = 0; carry < CARRIES; carry++) begin
+      high_sum[carry]    = high_diff + HIGH_SUM_W'($signed(2'(carry)));
+      high_zero_d[carry] = high_sum[carry][HIGH_W-1:0] == '0;
+      high_wrap_d[carry] = high_sum[carry][HIGH_SUM_W-1:HIGH_W];
+    end
+  end
+
   always_ff @(posedge clk_i) begin
     if (ctx_valid_i) begin
       residence_q     <= low_sum[KT_RESLOW_W-1:0];
       low_carry_q     <= low_sum[LOW_SUM_W-1:KT_RESLOW_W];
+      high_zero_q     <= high_zero_d;
+      high_wrap_q     <= high_wrap_d;
       departure_res_q <= kt_res_u(KT_RESV_W'(ctx_i.departure));
       ingress_res_q   <= kt_res_u(KT_RESV_W'(ctx_i.ingress));
       link_res_q      <= kt_res_u(KT_RESV_W'(ctx_i.link_delay));
@@ -76,27 +99,21 @@ module kt_residence
   // ==========================================================================
   // Cycle a+2: range check, residence check, multiplier operands
   // ==========================================================================
-  logic    [HIGH_SUM_W-1:0] high_sum;
-  logic    [           1:0] wrap;
-  logic                     in_range;
-  kt_res_t                  base_pred;
-  kt_res_t                  residence_pred;
-  logic                     residence_mismatch;
+  logic    [1:0] wrap;
+  logic          in_range;
+  kt_res_t       base_pred;
+  kt_res_t       residence_pred;
+  logic          residence_mismatch;
 
-  logic                     in_range_q;
-  kt_res_t                  residence_pred_q;
-  logic                     residence_err_q;
+  logic          in_range_q;
+  kt_res_t       residence_pred_q;
+  logic          residence_err_q;
 
-  // Upper 24 bits of the residence with the signed carry of the low part
-  assign high_sum = HIGH_SUM_W'(ctx_i.departure[KT_TIME_W-1:KT_RESLOW_W])
-                  - HIGH_SUM_W'(ctx_i.ingress[KT_TIME_W-1:KT_RESLOW_W])
-                  + {{HIGH_W{low_carry_q[1]}}, low_carry_q};
-
-  assign in_range = (high_sum[HIGH_W-1:0] == '0) && (residence_q[KT_RESLOW_W-1:KT_RESMUL_W] == '0);
+  assign in_range = high_zero_q[low_carry_q] && (residence_q[KT_RESLOW_W-1:KT_RESMUL_W] == '0);
 
   // A residence that is in range has a high sum of -2^24, 0 or +2^24, so the
   // two top bits give the wrap of the time bus as -1, 0 or +1 times 2^64.
-  assign wrap = high_sum[HIGH_SUM_W-1:HIGH_W];
+  assign wrap = high_wrap_q[low_carry_q];
 
   always_comb begin
     base_pred = kt_res_add(kt_res_sub(departure_res_q, ingress_res_q), ctx_i.latency_res);
