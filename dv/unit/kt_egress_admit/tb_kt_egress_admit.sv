@@ -1,5 +1,5 @@
 // ============================================================================
-// tb_kt_egress_admit.sv : admission ready and pacing unit test
+// tb_kt_egress_admit.sv : admission pacing, context and event unit test
 // ============================================================================
 module tb_kt_egress_admit;
   import kt_pkg::*;
@@ -105,7 +105,7 @@ module tb_kt_egress_admit;
   endfunction
 
   // ==========================================================================
-  // Pacing model
+  // Reference model
   // ==========================================================================
   // The credit and the ready rule rebuilt from the port, as the
   // specification states them. Between frames tready must equal the rule,
@@ -123,6 +123,19 @@ module tb_kt_egress_admit;
   int unsigned dropped_frames;
   int unsigned credit_waits;
 
+  // Events are registered, so each is expected in the cycle after its cause.
+  // Beats taken after a cut are dropped without being counted.
+  logic        model_counting;
+  logic        expect_frame_in_q;
+  logic        expect_drop_q;
+  logic        expect_gap_q;
+  kt_ctx_t     expect_ctx_q;
+  kt_ctx_t     context_last;
+  logic        context_seen;
+  int unsigned drop_beats;
+  int unsigned stray_tail_beats;
+  int unsigned cut_tail_beats;
+
   function automatic void check(input logic ok, input string what);
     if (ok) begin
       passed++;
@@ -132,25 +145,66 @@ module tb_kt_egress_admit;
     end
   endfunction
 
+  function automatic void check_event(input string name, input logic seen, input logic expected);
+    check(seen == expected, $sformatf("%s %0b, expected %0b", name, seen, expected));
+  endfunction
+
   function automatic int unsigned byte_count(input logic [KT_KEEP_W-1:0] keep);
     return $countones(keep);
   endfunction
 
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      model_credit   = 0;
-      model_ready_q  = 1'b0;
-      model_admitted = 1'b0;
-      model_dropping = 1'b0;
-      model_length   = 0;
+      model_credit      = 0;
+      model_ready_q     = 1'b0;
+      model_admitted    = 1'b0;
+      model_dropping    = 1'b0;
+      model_length      = 0;
+      model_counting    = 1'b0;
+      expect_frame_in_q = 1'b0;
+      expect_drop_q     = 1'b0;
+      expect_gap_q      = 1'b0;
+      context_seen      = 1'b0;
     end else begin
       int unsigned charge;
       logic        transfer;
       logic        rule;
+      logic        frame_in;
+      logic        drop;
+      logic        gap;
 
       transfer = fab_rx_tvalid_i && fab_rx_tready_o;
       rule     = model_ready_q && (model_credit < KT_KEEP_W);
       charge   = 0;
+      frame_in = 1'b0;
+      drop     = 1'b0;
+      gap      = 1'b0;
+
+      // Events of the previous cycle
+      check_event("ev_frame_in_o", ev_frame_in_o, expect_frame_in_q);
+      check_event("ctx_valid_o", ctx_valid_o, expect_frame_in_q);
+      check_event("ev_drop_beat_o", ev_drop_beat_o, expect_drop_q);
+      check_event("ev_gap_o", ev_gap_o, expect_gap_q);
+
+      // Context, one tag step per admission and held in between
+      if (ctx_valid_o) begin
+        check(ctx_o.tag == expect_ctx_q.tag, $sformatf(
+              "tag %0d, expected %0d", ctx_o.tag, expect_ctx_q.tag));
+        check(ctx_o.mode == expect_ctx_q.mode, "context mode");
+        check(ctx_o.departure == expect_ctx_q.departure, $sformatf(
+              "departure %0h, expected %0h", ctx_o.departure, expect_ctx_q.departure));
+        check(ctx_o.ingress == expect_ctx_q.ingress, "context ingress time");
+        check(ctx_o.link_delay == expect_ctx_q.link_delay, "context link delay");
+        check(ctx_o.asym == expect_ctx_q.asym, "context asymmetry");
+        check(ctx_o.latency == expect_ctx_q.latency, "context latency");
+        check(ctx_o.latency_res == expect_ctx_q.latency_res, "context latency residue");
+        check(ctx_o.rate_ratio == expect_ctx_q.rate_ratio, "context rate ratio");
+        check(ctx_o.rate_ratio_res == expect_ctx_q.rate_ratio_res, "context rate ratio residue");
+      end else if (context_seen) begin
+        check(ctx_o == context_last, "context changed without an admission");
+      end
+      context_last = ctx_o;
+      context_seen = 1'b1;
 
       if (model_admitted || model_dropping) begin
         check(fab_rx_tready_o, "tready low inside a frame");
@@ -171,6 +225,8 @@ module tb_kt_egress_admit;
                   + int'(cfg_i.overhead);
         model_admitted = 1'b0;
         model_dropping = 1'b1;
+        model_counting = 1'b0;
+        gap            = 1'b1;
         cut_frames++;
       end else if (model_admitted && transfer) begin
         model_length += byte_count(fab_rx_tkeep_i);
@@ -182,9 +238,26 @@ module tb_kt_egress_admit;
         end
       end else if (model_dropping && transfer) begin
         model_dropping = !fab_rx_tlast_i;
+        drop           = model_counting;
+        if (model_counting) begin
+          stray_tail_beats++;
+        end else begin
+          cut_tail_beats++;
+        end
       end else if (transfer && fab_rx_tuser_i.sof) begin
         admitted_frames++;
-        model_length = byte_count(fab_rx_tkeep_i);
+        frame_in                    = 1'b1;
+        expect_ctx_q.tag            = KT_TAG_W'(ctx_o.tag + 1);
+        expect_ctx_q.mode           = cfg_i.mode;
+        expect_ctx_q.departure      = time_i;
+        expect_ctx_q.ingress        = fab_rx_tuser_i.ts;
+        expect_ctx_q.link_delay     = fab_rx_tuser_i.link_delay;
+        expect_ctx_q.asym           = fab_rx_tuser_i.asym;
+        expect_ctx_q.latency        = cfg_i.latency;
+        expect_ctx_q.latency_res    = cfg_i.latency_res;
+        expect_ctx_q.rate_ratio     = cfg_i.rate_ratio;
+        expect_ctx_q.rate_ratio_res = cfg_i.rate_ratio_res;
+        model_length                = byte_count(fab_rx_tkeep_i);
         charge += model_length;
         if (fab_rx_tlast_i) begin
           charge += ((model_length < KT_MIN_FRAME) ? KT_MIN_FRAME - model_length : 0)
@@ -195,6 +268,15 @@ module tb_kt_egress_admit;
       end else if (transfer) begin
         dropped_frames++;
         model_dropping = !fab_rx_tlast_i;
+        model_counting = 1'b1;
+        drop           = 1'b1;
+      end
+
+      expect_frame_in_q = frame_in;
+      expect_drop_q     = drop;
+      expect_gap_q      = gap;
+      if (drop) begin
+        drop_beats++;
       end
 
       model_credit  = (model_credit + charge > KT_KEEP_W) ? model_credit + charge - KT_KEEP_W : 0;
@@ -210,8 +292,11 @@ module tb_kt_egress_admit;
   // ==========================================================================
   profile_t profile;
 
-  // MAC ready and a live overhead, independent of the frames
+  // MAC ready and a live configuration, independent of the frames
   always @(posedge clk_i) begin
+    logic [KT_LAT_W-1:0] latency;
+    logic [ KT_RR_W-1:0] rate_ratio;
+
     if (draw_below(100) < profile.ready_drop_percent) begin
       mac_ready_i <= !mac_ready_i;
     end else begin
@@ -219,6 +304,15 @@ module tb_kt_egress_admit;
     end
     if (profile.overhead_random && (draw_below(50) == 0)) begin
       cfg_i.overhead <= 8'(draw64());
+    end
+    if (draw_below(40) == 0) begin
+      latency    = KT_LAT_W'(draw64());
+      rate_ratio = KT_RR_W'(draw64());
+      cfg_i.mode           <= kt_mode_e'(draw_below(4));
+      cfg_i.latency        <= latency;
+      cfg_i.latency_res    <= kt_res_u(KT_RESV_W'(latency));
+      cfg_i.rate_ratio     <= rate_ratio;
+      cfg_i.rate_ratio_res <= kt_res_s(KT_RESV_W'(rate_ratio), KT_RR_W);
     end
   end
 
@@ -236,14 +330,16 @@ module tb_kt_egress_admit;
   task automatic send_beat(input logic sof, input logic last, input logic [KT_KEEP_W-1:0] keep);
     logic taken;
     @(negedge clk_i);
-    fab_rx_tvalid_i    = 1'b1;
-    fab_rx_tdata_i     = draw64();
-    fab_rx_tkeep_i     = keep;
-    fab_rx_tlast_i     = last;
-    fab_rx_tuser_i     = '0;
-    fab_rx_tuser_i.sof = sof;
-    fab_rx_tuser_i.ts  = draw64();
-    fab_rx_tuser_i.err = (draw_below(20) == 0);
+    fab_rx_tvalid_i           = 1'b1;
+    fab_rx_tdata_i            = draw64();
+    fab_rx_tkeep_i            = keep;
+    fab_rx_tlast_i            = last;
+    fab_rx_tuser_i            = '0;
+    fab_rx_tuser_i.sof        = sof;
+    fab_rx_tuser_i.ts         = draw64();
+    fab_rx_tuser_i.link_delay = KT_LINK_W'(draw64());
+    fab_rx_tuser_i.asym       = KT_ASYM_W'(draw64());
+    fab_rx_tuser_i.err        = (draw_below(20) == 0);
     forever begin
       taken = fab_rx_tready_o;
       @(posedge clk_i);
@@ -301,6 +397,9 @@ module tb_kt_egress_admit;
     cut_frames      = 0;
     dropped_frames  = 0;
     credit_waits    = 0;
+    drop_beats       = 0;
+    stray_tail_beats = 0;
+    cut_tail_beats   = 0;
     time_i          = '0;
     rst_ni          = 1'b0;
     mac_ready_i     = 1'b1;
@@ -342,9 +441,13 @@ module tb_kt_egress_admit;
     check(cut_frames > 0, "no frame was cut");
     check(dropped_frames > 0, "no stray frame was dropped");
     check(credit_waits > 0, "the credit never held a frame back");
+    check(stray_tail_beats > 0, "no stray frame was longer than one beat");
+    check(cut_tail_beats > 0, "no beat was taken after a cut");
     check(sva_failures == 0, $sformatf("%0d property failures", sva_failures));
     $display("tb_kt_egress_admit: %0d frames admitted, %0d cut, %0d dropped, largest credit %0d",
              admitted_frames, cut_frames, dropped_frames, max_credit);
+    $display("tb_kt_egress_admit: %0d drop beats, %0d taken after a cut", drop_beats,
+             cut_tail_beats);
 
     $display("tb_kt_egress_admit: %0d passed, %0d failed", passed, failed);
     if (failed != 0) begin
