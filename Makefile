@@ -249,3 +249,25 @@ formal:
 	done;                                                                                    \
 	echo "formal: $$passed passed, $$failed failed";                                         \
 	[ $$failed -eq 0 ]
+
+# ============================================================================
+# Mutants
+# ============================================================================
+# Each row of the table is applied to its own copy of the tree and run against
+# its test. Elaboration runs first, so a mutant that does not build is
+# reported as a build error and never counted as killed.
+MUTANT_TABLE := dv/mutants/mutants.csv
+MUTANT_JOBS  ?= 4
+MUTANT_IDS   ?=
+MUTANT_RUN    = MUTANT_ELAB='$(call sim_elab,@LIST@,@TOP@)'                      \
+                MUTANT_SIM='$(call sim_run,@LIST@,@TOP@,@SEED@,@ARGS@)'          \
+                $(PYTHON) dv/mutants/run.py --table $(MUTANT_TABLE) --jobs $(MUTANT_JOBS) \
+                  --timeout $(RUN_TIMEOUT) --seed $(UNIT_SEED) --out $(abspath $(BUILD))/mutants
+
+.PHONY: mutants mutants-check
+mutants:
+	@$(MUTANT_RUN) $(MUTANT_IDS)
+
+# Every row applies and every named test passes without a mutant
+mutants-check:
+	@$(MUTANT_RUN) --check
