@@ -11,30 +11,33 @@
 
 `ifndef KT_NO_ASSERT
 
-  // Concurrent check on clk_i, disabled while rst_ni is low
+  // Concurrent check on clk_i, disabled while rst_ni is low. The sampled
+  // reset is tested too because rst_ni is released by a flop just after an
+  // edge, and a simulator that reads its current value in disable iff would
+  // otherwise compare $past values from before the reset at that edge.
   `define KT_ASSERT(name, prop) \
-    name: assert property (@(posedge clk_i) disable iff (!rst_ni) (prop)) \
+    name: assert property (@(posedge clk_i) disable iff (!rst_ni || !$sampled(rst_ni)) (prop)) \
       else $error("%m: %s failed", `"name`");
 
   // Same with an explicit clock and reset
   `define KT_ASSERT_CLK(name, prop, clk, rst_n) \
-    name: assert property (@(posedge clk) disable iff (!(rst_n)) (prop)) \
+    name: assert property (@(posedge clk) disable iff (!(rst_n) || !$sampled(rst_n)) (prop)) \
       else $error("%m: %s failed", `"name`");
 
   // No X or Z on a signal while out of reset
   `define KT_ASSERT_KNOWN(name, sig) \
-    name: assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(sig)) \
+    name: assert property (@(posedge clk_i) disable iff (!rst_ni || !$sampled(rst_ni)) !$isunknown(sig)) \
       else $error("%m: %s has an unknown bit", `"name`");
 
   // Signal stays stable while a condition holds
   `define KT_ASSERT_STABLE(name, cond, sig) \
-    name: assert property (@(posedge clk_i) disable iff (!rst_ni) \
+    name: assert property (@(posedge clk_i) disable iff (!rst_ni || !$sampled(rst_ni)) \
       ((cond) && $past(cond)) |-> $stable(sig)) \
       else $error("%m: %s changed", `"name`");
 
   // Cover point
   `define KT_COVER(name, prop) \
-    name: cover property (@(posedge clk_i) disable iff (!rst_ni) (prop));
+    name: cover property (@(posedge clk_i) disable iff (!rst_ni || !$sampled(rst_ni)) (prop));
 
 `else
 
