@@ -13,7 +13,7 @@ SIM_TOOL   := poppy
 SIM_FLAGS   = --threads 1 --cache $(BUILD)/sim-cache
 
 # $(call sim_run,FILE_LIST,TOP,SEED,PLUSARGS)
-sim_run     = $(SIM_TOOL) sim $(SIM_FLAGS) -F $(1) --top $(2) --seed $(3) $(4)
+sim_run     = $(SIM_TOOL) sim $(SIM_FLAGS) -F $(1) --top $(2) --seed $(3) -initreg random:$(3) $(4)
 
 # $(call sim_elab,FILE_LIST,TOP) elaborates a testbench without running it
 sim_elab    = $(SIM_TOOL) elab $(SIM_FLAGS) -F $(1) --top $(2)
