@@ -199,7 +199,7 @@ synth:
 # ============================================================================
 # All three run even after a failure, and the test summary comes last.
 ci:
-	@status=0; for target in lint elab formal test; do $(MAKE) --no-print-directory $$target || status=1; done; exit $$status
+	@status=0; for target in lint elab formal mutants test; do $(MAKE) --no-print-directory $$target || status=1; done; exit $$status
 
 clean:
 	rm -rf $(BUILD)
