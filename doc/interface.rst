@@ -394,7 +394,9 @@ the cycle its first beat is transferred from the fabric, and that cycle's
 ``time_i`` is the frame's departure time. Between frames ``fab_rx_tready_o`` is
 high exactly when the registered ready is high and the pacing credit is below
 8. Inside an admitted frame, and while a frame is being dropped,
-``fab_rx_tready_o`` is high in every cycle.
+``fab_rx_tready_o`` is high in every cycle. The registered ready is low after
+reset, so a first beat presented by the fabric in the first cycle after reset
+is taken no earlier than the second.
 
 The pacing credit ``C`` counts bytes and is zero after reset. In every cycle
 ``C`` becomes ``max(0, C - 8 + charge)``, where ``charge`` is the sum of:
@@ -557,7 +559,10 @@ which an admitted frame is open and ``fab_rx_tvalid_i`` is low, the frame is
 cut: the last beat already taken becomes the frame's last beat toward the MAC,
 with ``tlast`` and ``mac_tx_stomp_o`` set and its ``tkeep`` unchanged. The rest
 of the fabric frame is taken and dropped up to and including its ``tlast`` beat,
-and ``FAB_GAP`` increments once. A cut frame is never counted as a runt.
+and ``FAB_GAP`` increments once. A cut frame is never counted as a runt. A
+cut frame whose whole correctionField arrived before the cut is edited and
+counted in ``CORRECTED``, and is stomped like every cut frame. The ``err`` bit
+of a dropped beat is ignored.
 
 A fabric last beat with ``tuser.err`` set stomps the frame and increments
 ``FAB_ERR``.

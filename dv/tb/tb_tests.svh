@@ -204,7 +204,11 @@ task automatic run_test(input string name);
     "apb_regs":       test_apb_regs();
     "reset_mid":      test_reset_mid();
     "random_mix":     test_random_mix();
-    default:          tb_error($sformatf("unknown test %s", name));
+    default: begin
+      bit found;
+      run_error_test(name, found);
+      if (!found) tb_error($sformatf("unknown test %s", name));
+    end
   endcase
 endtask
 

@@ -208,6 +208,7 @@ module tb_top;
   bit              finished;
 
   `include "tb_tests.svh"
+  `include "tb_tests_error.svh"
 
   always @(posedge clk) begin
     if (watchdog_limit != 0 && tb_cycle >= watchdog_limit && !finished) begin
