@@ -533,7 +533,7 @@ points are listed below.
      - Applies to
      - Counter
    * - Residence
-     - every admitted frame whose residence is in range
+     - every admitted frame
      - ``RES_ERR_RESIDENCE``
    * - Product
      - every admitted frame whose residence is in range
@@ -547,8 +547,17 @@ points are listed below.
 
 Each counter increments at most once per frame. A mismatch at any check point
 stomps the frame if it is edited. It never changes a frame that is not edited.
-A frame whose residence is out of range is never counted at a check point.
-Without an upset, no check fails.
+Without an upset, no check fails, and a frame whose residence is out of range
+is never counted at the product, delta or correction check point. The delta
+check of a frame runs until its last beat leaves the block.
+
+The residence check covers the whole residence, so it also guards the range
+decision, which is taken from the residence register. An upset of bits 36 to 39
+of that register in the cycle of the decision moves the frame across the range
+limit and is counted in ``RES_ERR_RESIDENCE`` in either direction. A frame
+that then looks out of range is not edited and, if it is a corrected frame, is
+stomped and counted in ``RANGE_ERR``. A frame that then looks in range is
+edited and stomped.
 
 6.7 Fabric errors
 -----------------
