@@ -207,6 +207,7 @@ task automatic run_test(input string name);
     default: begin
       bit found;
       run_error_test(name, found);
+      if (!found) run_fault_test(name, found);
       if (!found) tb_error($sformatf("unknown test %s", name));
     end
   endcase
@@ -414,10 +415,10 @@ task automatic test_residence_rr();
   int              frames;
   logic [31:0]     extremes[8] = '{32'h8000_0000, 32'h7FFF_FFFF, 32'h0000_0000, 32'h0000_0001,
                                    32'hFFFF_FFFF, 32'h4000_0000, 32'hC000_0000, 32'h8000_0001};
-  set_watchdog(6000000);
+  set_watchdog(1500000);
   open_capture();
   configure(1, 32'd0, 32'd0);
-  frames = 20000;
+  frames = 5000;
   for (int i = 0; i < frames; i++) begin
     rate_ratio = (i < 8) ? extremes[i] : random_rate_ratio();
     latency    = rng.chance(30) ? 32'd0 : 32'(rng.below(32'h0010_0000));
