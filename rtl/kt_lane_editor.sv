@@ -31,6 +31,8 @@ module kt_lane_editor
   input logic                    hold_in_range_i,
   input logic                    hold_check_err_i,
   input logic                    hold_mismatch_i,
+  output logic                   hold_release_o,
+  output logic    [KT_TAG_W-1:0] hold_release_tag_o,
 
   // Correction adder
   output logic                 capture_o,
@@ -148,7 +150,7 @@ module kt_lane_editor
 
   // Fields that only the intake side reads
   logic unused_front;
-  assign unused_front = ^{front.tag, front.mode, front.open, front.encap};
+  assign unused_front = ^{front.mode, front.open, front.encap};
 
   // Schedule of each slot. Beat c is in stage 0 at the capture, the adder
   // starts once the old value is registered and the delta is held, and beat
@@ -215,6 +217,9 @@ module kt_lane_editor
         plan_d[i].fail = hold_check_err_i || hold_mismatch_i;
       end
       if (high_stage[i] && hold_mismatch_i) begin
+        plan_d[i].fail = 1'b1;
+      end
+      if (plan_q[i].edit && hold_valid_i && hold_mismatch_i && (hold_tag_i == plan_q[i].tag)) begin
         plan_d[i].fail = 1'b1;
       end
       if (check[i] && corr_mismatch_i) begin
@@ -344,13 +349,20 @@ module kt_lane_editor
   // ==========================================================================
   logic last;
   logic corr_fail_now;
+  logic hold_fail_now;
   logic range_err;
   logic stomp;
 
   assign last          = beat_i.valid && beat_i.last;
   assign corr_fail_now = check[read_q] && corr_mismatch_i;
+  assign hold_fail_now = hold_valid_i && hold_mismatch_i && (hold_tag_i == front.tag);
   assign range_err     = front.corrected && !front.in_range;
-  assign stomp         = beat_i.err || range_err || (front.edit && (front.fail || corr_fail_now));
+  assign stomp         = beat_i.err || range_err
+                      || (front.edit && (front.fail || corr_fail_now || hold_fail_now));
+
+  // The hold stays checked for this frame up to its last beat
+  assign hold_release_o     = last;
+  assign hold_release_tag_o = front.tag;
 
   // ==========================================================================
   // Output register

@@ -8,6 +8,8 @@ module kt_residence
   input  logic                      rst_ni,
   input  logic                      ctx_valid_i,
   input  kt_ctx_t                   ctx_i,
+  input  logic                      release_i,
+  input  logic     [  KT_TAG_W-1:0] release_tag_i,
   output kt_hold_t                  hold_o,
   output logic                      hold_mismatch_o,
   output logic     [KT_CHK_DELTA:0] ev_residue_err_o
@@ -21,11 +23,12 @@ module kt_residence
   // verilog_format: off
   localparam int unsigned LOW_SUM_W   = KT_RESLOW_W + 2;
   localparam int unsigned HIGH_W      = KT_TIME_W - KT_RESLOW_W;
+  localparam int unsigned HIGH_DIFF_W = HIGH_W + 1;
   localparam int unsigned HIGH_SUM_W  = HIGH_W + 2;
+  localparam int unsigned WHOLE_W     = HIGH_SUM_W + KT_RESLOW_W;
   localparam int unsigned SCALED_W    = KT_PROD_W - KT_RR_FRAC + 1;
   localparam int unsigned DELTA_W     = KT_LINK_W + 2;
   localparam int unsigned REMAINDER_W = KT_RR_FRAC;
-  localparam int unsigned CARRIES     = 4;   // codes of the signed low carry
 
   // Cycles after admission, the context arrives in the first
   localparam int unsigned STAGE_RANGE   = 2;
@@ -47,17 +50,13 @@ module kt_residence
   logic    [KT_DELTA_CYCLE-1:STAGE_RANGE] stage_valid_q;
 
   // ==========================================================================
-  // Cycle a+1: low residence and residues of the context
+  // Cycle a+1: low residence, upper difference, residues of the context
   // ==========================================================================
   logic    [               LOW_SUM_W-1:0] low_sum;
-  logic    [              HIGH_SUM_W-1:0] high_diff;
-  logic    [              HIGH_SUM_W-1:0] high_sum        [CARRIES];
-  logic    [                 CARRIES-1:0] high_zero_d;
-  logic    [                         1:0] high_wrap_d     [CARRIES];
+  logic    [             HIGH_DIFF_W-1:0] high_diff;
   logic    [             KT_RESLOW_W-1:0] residence_q;
   logic    [                         1:0] low_carry_q;
-  logic    [                 CARRIES-1:0] high_zero_q;
-  logic    [                         1:0] high_wrap_q     [CARRIES];
+  logic    [             HIGH_DIFF_W-1:0] high_diff_q;
   kt_res_t                                departure_res_q;
   kt_res_t                                ingress_res_q;
   kt_res_t                                link_res_q;
@@ -69,26 +68,16 @@ module kt_residence
                  - LOW_SUM_W'(ctx_i.ingress[KT_RESLOW_W-1:0])
                  + LOW_SUM_W'(ctx_i.latency);
 
-  // The upper 24 bits are summed here once for each value of that carry,
-  // which is known only at the end of the cycle, so the range check in a+2
-  // only selects ahead of its residue compare.
-  assign high_diff = HIGH_SUM_W'(ctx_i.departure[KT_TIME_W-1:KT_RESLOW_W])
-                   - HIGH_SUM_W'(ctx_i.ingress[KT_TIME_W-1:KT_RESLOW_W]);
-
-  always_comb begin
-    for (int carry = 0; carry < CARRIES; carry++) begin
-      high_sum[carry]    = high_diff + HIGH_SUM_W'($signed(2'(carry)));
-      high_zero_d[carry] = high_sum[carry][HIGH_W-1:0] == '0;
-      high_wrap_d[carry] = high_sum[carry][HIGH_SUM_W-1:HIGH_W];
-    end
-  end
+  // The low carry settles last in this cycle, so it is added to the upper
+  // difference only in a+2.
+  assign high_diff = HIGH_DIFF_W'(ctx_i.departure[KT_TIME_W-1:KT_RESLOW_W])
+                   - HIGH_DIFF_W'(ctx_i.ingress[KT_TIME_W-1:KT_RESLOW_W]);
 
   always_ff @(posedge clk_i) begin
     if (ctx_valid_i) begin
       residence_q     <= low_sum[KT_RESLOW_W-1:0];
       low_carry_q     <= low_sum[LOW_SUM_W-1:KT_RESLOW_W];
-      high_zero_q     <= high_zero_d;
-      high_wrap_q     <= high_wrap_d;
+      high_diff_q     <= high_diff;
       departure_res_q <= kt_res_u(KT_RESV_W'(ctx_i.departure));
       ingress_res_q   <= kt_res_u(KT_RESV_W'(ctx_i.ingress));
       link_res_q      <= kt_res_u(KT_RESV_W'(ctx_i.link_delay));
@@ -99,21 +88,30 @@ module kt_residence
   // ==========================================================================
   // Cycle a+2: range check, residence check, multiplier operands
   // ==========================================================================
-  logic    [1:0] wrap;
-  logic          in_range;
-  kt_res_t       base_pred;
-  kt_res_t       residence_pred;
-  logic          residence_mismatch;
+  logic    [HIGH_SUM_W-1:0] upper;
+  logic    [   WHOLE_W-1:0] whole;
+  logic    [           1:0] wrap;
+  logic                     in_range;
+  kt_res_t                  base_pred;
+  kt_res_t                  residence_pred;
+  logic                     residence_mismatch;
 
-  logic          in_range_q;
-  kt_res_t       residence_pred_q;
-  logic          residence_err_q;
+  logic                     in_range_q;
+  kt_res_t                  residence_pred_q;
+  logic                     residence_err_q;
 
-  assign in_range = high_zero_q[low_carry_q] && (residence_q[KT_RESLOW_W-1:KT_RESMUL_W] == '0);
+  // departure - ingress + latency is exactly upper * 2^40 + residence_q, with
+  // upper in [-2^24, 2^24]. The range decision and the residence check both
+  // read this integer, so an upset that moves a frame across the range limit
+  // is a residence mismatch. The check needs no wrap term.
+  assign upper    = HIGH_SUM_W'($signed(high_diff_q)) + HIGH_SUM_W'($signed(low_carry_q));
+  assign whole    = {upper, residence_q};
 
-  // A residence that is in range has a high sum of -2^24, 0 or +2^24, so the
-  // two top bits give the wrap of the time bus as -1, 0 or +1 times 2^64.
-  assign wrap = high_wrap_q[low_carry_q];
+  assign in_range = (upper[HIGH_W-1:0] == '0) && (residence_q[KT_RESLOW_W-1:KT_RESMUL_W] == '0);
+
+  // A residence that is in range has an upper part of -2^24, 0 or +2^24, so
+  // its two top bits give the wrap of the time bus as -1, 0 or +1 times 2^64.
+  assign wrap     = upper[HIGH_SUM_W-1:HIGH_W];
 
   always_comb begin
     base_pred = kt_res_add(kt_res_sub(departure_res_q, ingress_res_q), ctx_i.latency_res);
@@ -125,12 +123,12 @@ module kt_residence
   end
 
   kt_residue_check #(
-    .WIDTH (KT_RESLOW_W),
-    .SIGNED(1'b0)
+    .WIDTH (WHOLE_W),
+    .SIGNED(1'b1)
   ) u_check_residence (
-    .value_i   (residence_q),
-    .expected_i(residence_pred),
-    .enable_i  (stage_valid_q[STAGE_RANGE] && in_range),
+    .value_i   (whole),
+    .expected_i(base_pred),
+    .enable_i  (stage_valid_q[STAGE_RANGE]),
     .mismatch_o(residence_mismatch)
   );
 
@@ -278,8 +276,11 @@ module kt_residence
   logic e2e_mismatch;
   logic sync_mismatch;
   logic delta_reported_q;
+  logic hold_live_q;
 
-  assign hold_check_enable = hold_q.valid && hold_q.in_range;
+  // The hold is checked only until its frame's last beat has left the
+  // editor, because a mismatch after that could no longer stomp the frame.
+  assign hold_check_enable = hold_q.valid && hold_q.in_range && hold_live_q;
 
   kt_residue_check #(
     .WIDTH (KT_CORR_W),
@@ -320,8 +321,14 @@ module kt_residence
     if (!rst_ni) begin
       stage_valid_q    <= '0;
       delta_reported_q <= 1'b0;
+      hold_live_q      <= 1'b0;
       residue_err_q    <= '0;
     end else begin
+      if (hold_load) begin
+        hold_live_q <= 1'b1;
+      end else if (release_i && (release_tag_i == hold_q.tag)) begin
+        hold_live_q <= 1'b0;
+      end
       stage_valid_q    <= {stage_valid_q[KT_DELTA_CYCLE-2:STAGE_RANGE], ctx_valid_i};
       delta_reported_q <= !hold_load && (delta_reported_q || hold_mismatch_o);
       residue_err_q    <= residue_err_d;
@@ -351,6 +358,7 @@ module kt_residence
   `KT_ASSERT(OneContextPerStage, ctx_valid_i |-> stage_valid_q == '0)
   `KT_ASSERT(ContextHeldInFlight, (|stage_valid_q) |-> $stable(ctx_i))
   `KT_ASSERT(ProductWithStage, product_valid == stage_valid_q[STAGE_PRODUCT])
+  `KT_ASSERT(LowCarryAboveMinusTwo, stage_valid_q[STAGE_RANGE] |-> low_carry_q != 2'b10)
   `KT_ASSERT(HoldNextFrameOnly, hold_load && hold_q.valid |-> ctx_i.tag != hold_q.tag)
   `KT_ASSERT(HoldFrameFieldsKept, !hold_load |=> $stable({hold_q.valid, hold_q.tag, hold_q.mode,
                                                           hold_q.in_range, hold_q.check_err}))

@@ -134,15 +134,19 @@ module kt_tc_top
     .ev_gap_o        (fab_gap)
   );
 
-  kt_hold_t   hold;
-  logic       hold_mismatch;
-  logic [2:0] residence_residue_err;
+  kt_hold_t            hold;
+  logic                hold_mismatch;
+  logic [2:0]          residence_residue_err;
+  logic                hold_release;
+  logic [KT_TAG_W-1:0] hold_release_tag;
 
   kt_residence u_residence (
     .clk_i            (clk_i),
     .rst_ni           (rst_ni),
     .ctx_valid_i      (ctx_valid),
     .ctx_i            (ctx),
+    .release_i        (hold_release),
+    .release_tag_i    (hold_release_tag),
     .hold_o           (hold),
     .hold_mismatch_o  (hold_mismatch),
     .ev_residue_err_o (residence_residue_err)
@@ -253,7 +257,9 @@ module kt_tc_top
     .hold_mode_i      (hold.mode),
     .hold_in_range_i  (hold.in_range),
     .hold_check_err_i (hold.check_err),
-    .hold_mismatch_i  (hold_mismatch),
+    .hold_mismatch_i    (hold_mismatch),
+    .hold_release_o     (hold_release),
+    .hold_release_tag_o (hold_release_tag),
     .capture_o        (corr_capture),
     .corr_lane_o      (corr_lane),
     .sync_o           (corr_sync),

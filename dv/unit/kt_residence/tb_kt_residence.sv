@@ -27,6 +27,7 @@ module tb_kt_residence;
     INJECT_LATENCY_RES,
     INJECT_RATE_RATIO_RES,
     INJECT_RESIDENCE,
+    INJECT_RANGE,
     INJECT_OP_RES,
     INJECT_OP_RR,
     INJECT_PRODUCT,
@@ -107,6 +108,8 @@ module tb_kt_residence;
     .rst_ni          (rst_ni),
     .ctx_valid_i     (ctx_valid),
     .ctx_i           (ctx),
+    .release_i       (1'b0),
+    .release_tag_i   ('0),
     .hold_o          (hold),
     .hold_mismatch_o (hold_mismatch),
     .ev_residue_err_o(residue_err)
@@ -405,7 +408,7 @@ module tb_kt_residence;
       length   = (admit ? 0 : model_length) + bytes;
       charge   = bytes;
       if ((forward && fab_rx_tlast_i) || frame_cut) begin
-        charge += ((length < KT_MIN_FRAME) ? KT_MIN_FRAME - length : 0) + cfg.overhead;
+        charge += ((length < KT_MIN_FRAME) ? KT_MIN_FRAME - length : 0) + 32'(cfg.overhead);
       end
       model_credit = (model_credit + charge > BEAT_BYTES) ? model_credit + charge - BEAT_BYTES : 0;
       model_length = length;
@@ -462,11 +465,17 @@ module tb_kt_residence;
       if (ctx_valid) begin
         hold_expect_t                 expected;
         logic         [KT_TIME_W-1:0] res;
+        logic         [KT_TIME_W-1:0] decided;
         res = model_residence(ctx.departure, ctx.ingress, ctx.latency);
+        // An upset of residence_q in a+2 moves the range decision with it
+        decided = res;
+        if (frame_injection == INJECT_RANGE) begin
+          decided = res ^ (KT_TIME_W'(1) << injection_bit);
+        end
         expected.countdown = HOLD_DELAY + 1;
         expected.tag = ctx.tag;
         expected.mode = ctx.mode;
-        expected.in_range = (res >> RESIDENCE_LIMIT) == 0;
+        expected.in_range = (decided >> RESIDENCE_LIMIT) == 0;
         expected.delta_e2e = model_scaled(res, ctx.rate_ratio);
         expected.delta_sync = expected.delta_e2e + KT_CORR_W'(ctx.link_delay) +
             KT_CORR_W'($signed(ctx.asym));
@@ -550,6 +559,13 @@ module tb_kt_residence;
       case (frame_injection)
         INJECT_RESIDENCE:
         if (cycle == injection_cycle + 3) begin
+          upset_residence = u_residence.residence_q ^ (KT_RESLOW_W'(1) << injection_bit);
+          force u_residence.residence_q = upset_residence;
+          #1 release u_residence.residence_q;
+          injection_armed = 1'b0;
+        end
+        INJECT_RANGE:
+        if (cycle == injection_cycle + 1) begin
           upset_residence = u_residence.residence_q ^ (KT_RESLOW_W'(1) << injection_bit);
           force u_residence.residence_q = upset_residence;
           #1 release u_residence.residence_q;
@@ -743,6 +759,27 @@ module tb_kt_residence;
                     INJECT_NONE, 0);
     residence_frame(departure, departure - ((64'd1 << RESIDENCE_LIMIT) - 1), '0, 32'sh7FFF_FFFF,
                     INJECT_NONE, 0);
+
+    // Extremes of the residence before the modulo, none of them a mismatch
+    residence_frame('0, '1, '0, 32'sd5000, INJECT_NONE, 0);
+    check(hold.in_range && hold.delta_e2e == 64'd1, "residence of 1 from the lowest sum");
+    residence_frame('1, '0, '1, 32'sd5000, INJECT_NONE, 0);
+    check(hold.in_range && hold.delta_e2e == model_scaled(64'hFFFF_FFFE, 32'sd5000),
+          "residence 2^32 - 2 from the highest sum");
+    residence_frame(64'hFFFF_FFFF_FFFF_FF00, 64'h100, 32'd7, 32'sd5000, INJECT_NONE, 0);
+    check(!hold.in_range, "negative residence across the wrap in range");
+    residence_frame('0, 64'h8000_0000_0000_0000, '0, 32'sd5000, INJECT_NONE, 0);
+    check(!hold.in_range, "residence of 2^63 in range");
+    residence_frame((64'd1 << RESIDENCE_LIMIT) + 64'd5, -64'd10, '0, 32'sd5000, INJECT_NONE, 0);
+    check(!hold.in_range, "residence 2^36 + 15 across the wrap in range");
+    residence_frame(64'd5, -((64'd1 << RESIDENCE_LIMIT) - 64'd6), '0, 32'sd5000, INJECT_NONE, 0);
+    check(hold.in_range, "residence 2^36 - 1 across the wrap out of range");
+    for (int bit_index = RESIDENCE_LIMIT; bit_index < KT_RESLOW_W; bit_index++) begin
+      departure = random_time();
+      residence_frame(departure, departure - (64'd1 << bit_index) - 64'd81234567, 32'd1000,
+                      32'sd1001, INJECT_NONE, 0);
+      check(!hold.in_range, $sformatf("residence 2^%0d + 81235567 in range", bit_index));
+    end
     check_events("directed residences");
 
     // Peer-to-peer variant with the largest link delay and negative asymmetry
@@ -817,8 +854,21 @@ module tb_kt_residence;
       expect_events(0, 0, 0, 0, 1, 1);
     end
 
-    // Out of range: wrong residues and upsets are not counted
-    residence_frame(departure, departure + 64'd100000, 32'd1000, 32'sd1001, INJECT_LATENCY_RES, 0);
+    // Range bits upset in the cycle of the range decision, in either direction
+    for (int bit_index = RESIDENCE_LIMIT; bit_index < KT_RESLOW_W; bit_index++) begin
+      injection_bit = bit_index;
+      residence_frame(departure, departure - 64'd81234567, 32'd1000, 32'sd1001, INJECT_RANGE, 1);
+      check(!hold.in_range, $sformatf("bit %0d upset left the residence in range", bit_index));
+      expect_events(1, 1, 0, 0, 0, 0);
+      residence_frame(departure, departure - (64'd1 << bit_index) - 64'd81234567, 32'd1000,
+                      32'sd1001, INJECT_RANGE, 1);
+      check(hold.in_range, $sformatf("bit %0d upset left the residence out of range", bit_index));
+      expect_events(1, 1, 0, 1, 0, 1);
+    end
+
+    // Out of range: the residence check still runs, the later checks do not
+    residence_frame(departure, departure + 64'd100000, 32'd1000, 32'sd1001, INJECT_LATENCY_RES, 1);
+    expect_events(1, 1, 0, 0, 0, 0);
     injection_bit = 30;
     residence_frame(departure, departure + 64'd100000, 32'd1000, 32'sd1001, INJECT_PRODUCT, 0);
     residence_frame(departure, departure - (64'd1 << 40), 32'd1000, 32'sd1001, INJECT_HOLD, 0);
