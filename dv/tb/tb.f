@@ -1,4 +1,5 @@
 +incdir+.
+tb_fault_waivers.sv
 -F ../../rtl/kt_tc.f
 tb_apb_if.sv
 tb_pkg.sv

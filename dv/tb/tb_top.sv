@@ -209,6 +209,7 @@ module tb_top;
 
   `include "tb_tests.svh"
   `include "tb_tests_error.svh"
+  `include "tb_tests_fault.svh"
 
   always @(posedge clk) begin
     if (watchdog_limit != 0 && tb_cycle >= watchdog_limit && !finished) begin
