@@ -74,8 +74,8 @@ listed below.
    * - Cycle
      - Work
    * - ``a+1``
-     - Low 40 bits of the residence, residues of departure, ingress time, link
-       delay and asymmetry
+     - Low 40 bits of the residence, upper difference, residues of departure,
+       ingress time, link delay and asymmetry
    * - ``a+2``
      - Range check, residence residue check, multiplier operand registers
    * - ``a+3`` to ``a+5``
@@ -134,9 +134,14 @@ it is registered. Each check compares the residue recomputed from a result
 register with a prediction made only from carried residues. The multiplier
 operand registers feed no residue branch.
 
-The residence prediction adds the residue of ``k * 2^64``, where ``k`` is the
-carry of the modular residence sum, so a frame in flight across a wrap of the
-time bus is not flagged. The scaled term is predicted from the product
+The residence check compares the exact integer ``departure - ingress +
+latency``, formed as the registered upper difference plus the low carry times
+2\ :sup:`40` plus the 40-bit residence register, with the carried prediction.
+The range decision and the multiplier operand read only those registers, so an
+upset that moves the range decision is counted at this check. The prediction
+passed on to the product and delta checks adds the residue of ``k * 2^64``,
+where ``k`` is the wrap of the modular residence, so a frame in flight across a
+wrap of the time bus is not flagged. The scaled term is predicted from the product
 prediction and the residue of the discarded low bits ``D``, because
 ``2^41 * scaled = P + 2^40 - D``. The product, delta and correction checks apply
 only to a residence in range, so a long stay in the fabric never counts as an

@@ -7,7 +7,112 @@
 Kamet-TC verification
 ######################
 
-1 Formal proofs
+1 Approach
+==========
+
+The block has one transaction-level reference model, a C program called over
+DPI-C from the testbench, written from the specification by engineers who did
+not read the RTL. It parses each frame itself, computes the residence with
+exact 128-bit arithmetic beside the specified rounding, and recomputes the UDP
+checksum from scratch over the pseudo-header. Expected values come only from
+this model, from the testbench's own models of the ports and from tshark,
+which decodes every egress capture as an independent check of the
+correctionField and the UDP checksum.
+
+The top-level testbench drives the four stream ports, the time bus and the APB
+port. Its MAC receiver, store-and-forward fabric, MAC transmitter and APB
+models check every beat at the ports, including the latency of every beat, the
+pacing rule, the ready rule, the sideband and the counters. Every test runs in
+the simulator and in Verilator from a random register state on a fixed seed,
+with every assertion of the RTL enabled, and stops on a cycle watchdog. The
+multiplier, the correction adder with its residue check and the parser have
+unit testbenches, and so do the other units where a unit test was the simplest
+way to reach a corner.
+
+2 Simulation tests
+==================
+
+The top-level tests are listed below with what each one checks. ``make test``
+runs them with the seeds of ``dv/tb/tests.txt``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 56 24
+
+   * - Test
+     - Checks
+     - Specification
+   * - ``e2e_smoke``
+     - PTP and other frames from the stimulus captures, MAC to fabric to MAC,
+       bit-exact against the model
+     - 4, 5, 6
+   * - ``line_rate``
+     - Back-to-back minimum-size frames mixed with event messages, admission
+       in the first cycle the pacing rule allows
+     - 6.1
+   * - ``latency_encaps``
+     - All nine encapsulations, event, general and other frames in every
+       mode, latency of every beat on both paths
+     - 5.1, 6.2
+   * - ``residence_rr``
+     - 20,000 random residences up to 1 ms and rate ratios over the full
+       signed range, error against the exact value
+     - 6.3
+   * - ``p2p``
+     - Link delay up to 100 us as a register pair, asymmetry of either sign,
+       Sync only, CPU class of Pdelay messages
+     - 5.2, 6.3, 7.2
+   * - ``corners``
+     - Straddling correctionField, runts, negative and largest incoming
+       corrections, saturation, 58-byte Sync, bad and zero checksums, the
+       time bus wrap, residence out of range, rate-ratio write in a burst,
+       fabric gaps and errors
+     - 6.3 to 6.8
+   * - ``ready_drops``
+     - Random MAC ready drops and the ready rule
+     - 6.1
+   * - ``apb_regs``
+     - Reset values, writes, strobes, errors and counter read-back
+     - 7, 8
+   * - ``reset_mid``, ``reset_traffic``
+     - Reset asserted at random beats under traffic on both paths, first
+       beats and an APB access in the first cycle after reset, nothing
+       leaking across the reset
+     - 2
+   * - ``random_mix``
+     - Random traffic of every kind with random configuration
+     - all
+   * - ``gap_every_beat``
+     - A fabric gap after every beat position of a double-tagged IPv6 Sync
+       and an untagged L2 Sync
+     - 6.7
+   * - ``stray_beats``
+     - Beats outside a frame on both inputs, dropped and counted
+     - 5.3, 6.1
+   * - ``counters_all``
+     - Every counter by its real cause, clear, and a clear swept around an
+       event
+     - 8, 9
+   * - ``config_burst``
+     - Mode, rate ratio, latency, link delay and asymmetry changed inside a
+       burst, including a write in the cycle of an admission
+     - 7.3, 9
+   * - ``fault_results``, ``fault_rr0``
+     - Single-bit upsets of the residence, product, scaled term, delta and
+       sum registers between their write and last read, with random and zero
+       rate ratios
+     - 6.6, 10
+   * - ``fault_range``
+     - Residences out of range in both directions with a non-zero rate ratio,
+       and upsets of the range bits
+     - 6.5, 6.6
+   * - ``fault_missrate``
+     - At least 14,000 upsets of each multiplier operand register with the
+       rate ratio and ingress time drawn afresh for every frame, measured
+       escape rate against 1/651
+     - 10
+
+3 Formal proofs
 ===============
 
 The delay line and the egress admission unit are proved on their own with
@@ -15,7 +120,7 @@ SymbiYosys. Each unit has a proof harness in ``formal/`` that instantiates it,
 drives its inputs freely and states the properties as clocked assertions of one
 expression, which is the form that Yosys takes through its SystemVerilog reader.
 The same properties are written again as concurrent SVA in a checker module
-that the unit testbench runs in the simulator and in Verilator (section 1.4).
+that the unit testbench runs in the simulator and in Verilator (section 3.4).
 ``make formal`` runs every job and fails on any property that is not proved,
 on an undecided proof, on an unreached cover and on a job whose proof holds
 fewer assertions or covers than its harness declares.
@@ -23,7 +128,7 @@ fewer assertions or covers than its harness declares.
 In both harnesses the first cycle is in reset, and reset may be asserted again
 in any later cycle. The trackers in the harness are reset with the unit.
 
-1.1 Delay line
+3.1 Delay line
 --------------
 
 The harness drives ``kt_delay_line`` at its shipped depth of 8 stages with an
@@ -64,7 +169,7 @@ Three harness lemmas (``TrackedAgeRange``, ``WatchAgeRange`` and
 ``WatchLeftAfterEntry``) are proved with them. They restrict only the states of
 the trackers and let the induction close.
 
-1.2 Egress admission
+3.2 Egress admission
 --------------------
 
 The harness drives ``kt_egress_admit`` with every input free in every cycle.
@@ -90,7 +195,7 @@ pacing credit is read from the register ``credit_q`` inside the unit.
        8 bytes drained. A cover shows that 314 is reached, and it fits the
        10-bit credit register.
 
-1.3 Results
+3.3 Results
 -----------
 
 The table below gives the result of each task, run with ``-j 2`` on the
@@ -133,7 +238,7 @@ all 6 in the admission unit (tready without the credit rule, tready low while
 dropping or after a cut, a frame closed early, a full pad charge, admission at
 a credit of 8) failed the proof.
 
-1.4 The same properties in simulation
+3.4 The same properties in simulation
 -------------------------------------
 
 ``kt_delay_line_sva`` and ``kt_egress_admit_sva`` state the properties as
@@ -164,7 +269,7 @@ draw the same stimulus, so their counts agree.
 
 The same planted faults fail both testbenches through the SVA checkers.
 
-1.5 Limits
+3.5 Limits
 ----------
 
 The proofs cover each unit alone at its shipped parameters, and the delay line
@@ -173,3 +278,33 @@ own assertion macros are not part of the proofs, because Yosys defines
 ``SYNTHESIS`` when it reads the design, which removes them. The watched-value
 properties assume that the value enters at most once between resets, and the
 tracked-beat properties need no such assumption.
+
+4 Mutants
+=========
+
+Thirty one-line faults were drawn once with ``shuf`` across the units, fifteen
+in control logic and fifteen in the datapath, by ``dv/mutants/draw.py``. They
+are deliberate test bugs, each applied to a copy of the tree and run against
+the test named in its row of ``dv/mutants/mutants.csv``. ``make mutants``
+elaborates every copy first, so a mutant that does not build is never counted
+as killed. A kill is a failure of the test's own checks, of an RTL assertion
+or of the cycle watchdog. All 30 rows are killed and none is waived. The
+first run left four survivors, and the tests that now kill them are described
+in ``dv/mutants/README.rst``.
+
+5 Upset injection
+=================
+
+The fault tests invert one bit of a register named in section 10 of the
+specification for one cycle, from the testbench. The flipped value stays in
+the register until its next write, as an upset of a flop would. Each upset
+falls between the register's write for a corrected frame and its last read,
+and the test checks that the frame is stomped and counted at a check point,
+and that no frame without an upset is stomped or counted.
+
+The miss rate on the multiplier inputs is measured by ``fault_missrate``,
+which runs in the simulator only (Verilator's unoptimized build takes over
+three minutes for it). It injects 16,000 upsets into each operand register,
+with the rate ratio and the ingress time drawn afresh for every frame, and
+checks that every escape is a case where the other operand is 0 modulo 651
+and that the escape rate lies within a factor of two of 1/651.
