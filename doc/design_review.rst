@@ -33,7 +33,7 @@ runs and passes in the current tree.
      - The block paces admissions with a byte credit (padded length plus a
        programmable overhead), and ready only pauses the port.
      - ``make test``: ``line_rate``, ``ready_drops``
-     - see 2
+     - passes
    * - DR-2
      - Old correction -1,000 ns plus delta +2,000 ns carries out of 64 bits,
        and a raw carry weighted as a sign makes the residue check stomp a
@@ -42,14 +42,14 @@ runs and passes in the current tree.
      - Both operands are sign-extended to 65 bits, and every signed value
        carries the weight of its own sign bit.
      - ``make test``: ``kt_corr_adder`` unit, ``corners``
-     - see 2
+     - passes
    * - DR-3
      - A 32-bit link delay stops at 65.5 us, short of a 20 km link.
      - medium
      - Link delay is 40 bits over two registers, taken as a pair on the
        high-word write.
      - ``make test``: ``p2p``
-     - see 2
+     - passes
    * - DR-4
      - The product prediction used 40 bits of residence while the multiplier
        took 36, so a frame held 2 ms raised a false alarm.
@@ -57,38 +57,38 @@ runs and passes in the current tree.
      - The multiplier operand is exactly the checked 36 bits, and the
        residence check applies only in range.
      - ``make test``: ``corners``
-     - see 2
+     - passes
    * - DR-5
      - The checked sum and the saturated copy read by the editor were
        different registers, so an upset of the copy went unseen.
      - high
      - The 65-bit sum register is the only copy, consumers saturate it with
        a mux, and it is checked in every cycle it is read.
-     - ``make test``: ``kt_corr_adder`` unit
-     - see 2
+     - ``make test``: ``kt_corr_adder`` unit, ``fault_results``
+     - passes
    * - DR-6
      - Predictions were re-derived from the registers they were meant to
        check, so with a rate ratio of 0 a residence upset passed every check.
      - high
      - Each residue is computed once where its value enters and is carried.
-     - ``make test``: ``kt_mul_signed`` unit
-     - see 2
+     - ``make test``: ``kt_mul_signed`` unit, ``fault_rr0``
+     - passes
    * - DR-7
      - With the rate ratio held over a burst and a fixed time step, the miss
        rate of operand upsets is 0 or 1 rather than 1/651.
      - medium
      - The miss-rate test draws the rate ratio and ingress time afresh for
        every frame and injects at least 14,000 upsets per operand.
-     - not built
-     - see 2
+     - ``make test``: ``fault_missrate`` (simulator only)
+     - passes
    * - DR-8
      - A frame cut by reset could be joined to the next one behind a good
        FCS, and the fabric could resume a held frame in its middle.
      - high
      - The block lowers tvalid inside a frame only by reset, and both inputs
        drop beats outside a frame up to the next tlast.
-     - not built
-     - see 2
+     - ``make test``: ``reset_mid``, ``reset_traffic``, ``stray_beats``
+     - passes
    * - DR-9
      - Three multiplier stages and a scaled-term stage did not fit the first
        schedule, and a frame ending at byte 85 broke the edit deadline.
@@ -96,7 +96,7 @@ runs and passes in the current tree.
      - The schedule was redone with the delta ready in ``a+8``. Every
        deadline keeps one cycle of slack.
      - ``make test``: ``latency_encaps``
-     - see 2
+     - passes
    * - DR-10
      - The class depends on a messageType that double-tagged IPv6 carries in
        beat 8, beyond the three cycles the ingress path may take.
@@ -104,7 +104,7 @@ runs and passes in the current tree.
      - The class is carried on the last beat, the timestamp and link values
        on the first.
      - ``make test``: ``latency_encaps``, ``kt_hdr_parser`` unit
-     - see 2
+     - passes
    * - R2-1
      - A tagged Sync whose tag is removed arrives as 58 bytes and was passed
        uncorrected by a 60-byte edit condition.
@@ -112,22 +112,22 @@ runs and passes in the current tree.
      - The 60-byte condition is dropped. Every corrected frame whose whole
        correctionField arrived is edited.
      - ``make test``: ``corners``
-     - see 2
+     - passes
    * - R2-2
      - A frame in flight while the time bus wraps has a residue prediction
        off by 2^64 and is stomped.
      - high
      - The residence prediction adds the residue of the carry times 2^64.
      - ``make test``: ``corners``, ``kt_residence`` unit
-     - see 2
+     - passes
    * - R2-3
      - The rounded scaled term had no prediction of its own, so an upset of
        it moved the delta and its check together.
      - high
      - The scaled term is predicted from the product prediction and the
        residue of the discarded bits.
-     - not built
-     - see 2
+     - ``make test``: ``fault_results``
+     - passes
    * - R2-4
      - An asynchronous reset asserted at any time drives the outputs into
        the neighbours' flops without meeting their setup time.
@@ -135,16 +135,20 @@ runs and passes in the current tree.
      - The integrator must assert and release the reset from a clock flop,
        and the constraints time the reset input.
      - ``make synth`` (reset input delay)
-     - see 2
+     - partly: the clear-to-output arcs are not timed before layout
    * - R2-5
      - A data frame held 1.5 ms raised the product check, so congestion was
        counted as upsets.
      - medium
      - The in-range flag gates the product, delta and correction checks.
-     - ``make test``: ``corners``
-     - see 2
+     - ``make test``: ``corners``, ``fault_range``
+     - passes
 
 2 Status
 ========
 
-The status of each test is kept in the known-issues list of the README.
+The status column gives the result of the named test in the last run of
+``make ci`` on this tree. Finding R2-4 is met by the specification's rule and
+by the timing of the reset input, but synthesis does not time the paths from
+the asynchronous clear of a flop to the outputs. They must be timed at layout,
+which has no make target yet, and this is listed in the README's known issues.
