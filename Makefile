@@ -208,7 +208,7 @@ synth:
 # ============================================================================
 # All three run even after a failure, and the test summary comes last.
 ci:
-	@status=0; for target in lint elab formal mutants test; do $(MAKE) --no-print-directory $$target || status=1; done; exit $$status
+	@status=0; for target in lint elab formal mutants coverage test; do $(MAKE) --no-print-directory $$target || status=1; done; exit $$status
 
 clean:
 	rm -rf $(BUILD)
@@ -280,3 +280,55 @@ mutants:
 # Every row applies and every named test passes without a mutant
 mutants-check:
 	@$(MUTANT_RUN) --check
+# ============================================================================
+# Coverage
+# ============================================================================
+# Verilator counts line, branch and cover points in one build of the top-level
+# testbench and one build of every unit testbench. Each run is judged as in
+# make test, and only passing runs are counted. The script folds the points of
+# all runs onto the RTL sources and fails under the target, on a cover point
+# never hit and on a waiver that removes nothing.
+COV_DIR      := $(abspath $(BUILD))/coverage
+COV_FLAGS    := $(VLT_FLAGS) $(VLT_CFLAGS) --coverage-line --coverage-user
+COV_SCRIPT   := dv/scripts/coverage.py
+COV_WAIVERS  := dv/coverage_waivers.txt
+COV_MIN      := 90
+COV_RUNS     := $(filter-out $(addprefix cov-test-,$(addsuffix -%,$(VLT_SKIP))),$(TESTS:%=cov-test-%)) \
+                $(UNITS:%=cov-unit-%)
+COV_BIN      := $(COV_DIR)/top/tb
+
+# These testbenches force registers to plant residue and counter faults, which
+# Verilator reports as a second driver.
+COV_UNIT_FLAGS_kt_apb_regs   := -Wno-MULTIDRIVEN
+COV_UNIT_FLAGS_kt_corr_adder := -Wno-MULTIDRIVEN
+COV_UNIT_FLAGS_kt_residence  := -Wno-MULTIDRIVEN
+
+# $(call cov_build,FILE_LIST,TOP,DIR,EXTRA_FLAGS)
+cov_build     = verilator $(COV_FLAGS) $(4) -j 2 -F $(1) --top-module $(2) --Mdir $(3) -o tb \
+                  > $(3).log 2>&1 || { echo "coverage: $(2) does not build, see $(3).log"; exit 1; }
+cov_file      = +verilator+coverage+file+$(COV_DIR)/dat/$(1).dat
+
+.PHONY: coverage
+coverage:
+	@command -v verilator_coverage > /dev/null || { echo "coverage: verilator_coverage is missing"; exit 1; }
+	@rm -rf $(COV_DIR) $(OUT)/coverage $(addprefix $(STATUS)/,$(COV_RUNS))
+	@mkdir -p $(COV_DIR)/dat $(STATUS) $(LOGS)
+	@$(MAKE) --no-print-directory -k -j$(JOBS) $(addprefix $(STATUS)/,$(COV_RUNS)) || true
+	@$(PYTHON) $(COV_SCRIPT) --status $(STATUS) --dat $(COV_DIR)/dat --out $(COV_DIR) \
+	  --waivers $(COV_WAIVERS) --known $(KNOWN_ISSUES) --files $(RTL_LIST) --min $(COV_MIN) $(COV_RUNS)
+
+$(COV_BIN):
+	@$(call cov_build,$(TB_LIST),$(TB_TOP),$(COV_DIR)/top)
+
+.PRECIOUS: $(COV_DIR)/unit-%/tb
+$(COV_DIR)/unit-%/tb:
+	@$(call cov_build,dv/unit/$*/tb.f,tb_$*,$(COV_DIR)/unit-$*,$(COV_UNIT_FLAGS_$*))
+
+$(STATUS)/cov-unit-%: $(COV_DIR)/unit-%/tb
+	@$(call run_sim,cov-unit-$*,$< +SEED=$(UNIT_SEED) +verilator+seed+$(UNIT_SEED) \
+	  +verilator+rand+reset+2 $(call cov_file,cov-unit-$*))
+
+$(STATUS)/cov-test-%: $(COV_BIN)
+	@mkdir -p $(OUT)/coverage/$*
+	@$(call run_sim,cov-test-$*,$(COV_BIN) +verilator+seed+$(call test_seed,$*) +verilator+rand+reset+2 \
+	  $(call test_args,$*,coverage) $(call cov_file,cov-test-$*))

@@ -308,3 +308,24 @@ three minutes for it). It injects 16,000 upsets into each operand register,
 with the rate ratio and the ingress time drawn afresh for every frame, and
 checks that every escape is a case where the other operand is 0 modulo 651
 and that the escape rate lies within a factor of two of 1/651.
+
+6 Coverage
+==========
+
+``make coverage`` builds the top-level testbench and every unit testbench in
+Verilator with line and user coverage, runs every test of the test list except
+the simulator-only miss-rate test, and folds the points of all passing runs
+onto the RTL sources with ``dv/scripts/coverage.py``. In Verilator 5.052 a line
+point is a statement block and a branch point is one arm of an if or case, and
+``assign`` statements carry no point. Expression, toggle and state coverage are
+not measured. The target is 90 % of line points and of branch points, and every
+``KT_COVER`` point of the RTL must be hit. The waivers, each with its reason,
+are in ``dv/coverage_waivers.txt``: the testbench-only tracker code of the
+assertions, and case items that end in ``return`` inside a function, which
+Verilator never counts.
+
+The last run gave 187 of 188 line points (99.5 %), 254 of 254 branch points
+and 36 of 37 cover points. The missed cover point, ``CoverVerdictWithContext``
+of the lane editor, needs a frame decided only at its last beat followed by the
+next frame with no idle cycle and a pacing overhead of 0. No test sends that,
+and it is listed as a known issue.
