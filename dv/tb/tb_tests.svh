@@ -314,6 +314,18 @@ task automatic test_line_rate();
 
   // No overhead: frames of 64 bytes and more follow each other without a gap
   apb.write(REG_PACE_OVERHEAD, 32'd0);
+
+  // IPv6 UDP frames that end just before their PTP header are decided only
+  // at their last beat, while the next frame is already admitted
+  for (int i = 0; i < 24; i++) begin
+    f = build_ptp(rng, ptp_default(ENC_IPV6, i % 3, 0));
+    while (f.len() > 60 + 4 * (i % 3)) void'(f.data.pop_back());
+    u_fabric.push(fabric_frame(f, 64'(rng.range(0, 10000)) * ONE_NS));
+    f = build_ptp_random(rng, 0, random_corr());
+    while (f.len() < 64) f.data.push_back(8'd0);
+    u_fabric.push(fabric_frame(f, 64'(rng.range(0, 10000)) * ONE_NS));
+    frames += 2;
+  end
   for (int i = 0; i < 60; i++) begin
     f = rng.chance(50) ? build_data(rng, rng.range(64, 300)) : build_ptp_random(rng, 0, random_corr());
     while (f.len() < 64) f.data.push_back(8'd0);
