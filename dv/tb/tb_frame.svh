@@ -327,7 +327,7 @@ class tb_gen;
     endcase
     if (s.encap != ENC_L2) begin
       u = f.data.size();
-      push16(f, rng.chance(50) ? 16'(s.port) : 16'(rng.next32()));
+      push16(f, rng.chance(50) ? 16'(s.port) : 16'(49152 + rng.below(16384)));
       push16(f, 16'(s.port));
       push16(f, 16'(ulen));
       push16(f, 16'd0);
