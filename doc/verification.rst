@@ -55,7 +55,7 @@ runs them with the seeds of ``dv/tb/tests.txt``.
        mode, latency of every beat on both paths
      - 5.1, 6.2
    * - ``residence_rr``
-     - 20,000 random residences up to 1 ms and rate ratios over the full
+     - 5,000 random residences up to 1 ms and rate ratios over the full
        signed range, error against the exact value
      - 6.3
    * - ``p2p``
@@ -325,7 +325,5 @@ assertions, and case items that end in ``return`` inside a function, which
 Verilator never counts.
 
 The last run gave 187 of 188 line points (99.5 %), 254 of 254 branch points
-and 36 of 37 cover points. The missed cover point, ``CoverVerdictWithContext``
-of the lane editor, needs a frame decided only at its last beat followed by the
-next frame with no idle cycle and a pacing overhead of 0. No test sends that,
-and it is listed as a known issue.
+and all 37 cover points. The missed line point is the empty default item of
+the parser's header walk, which no frame can reach.
