@@ -549,15 +549,17 @@ Each counter increments at most once per frame. A mismatch at any check point
 stomps the frame if it is edited. It never changes a frame that is not edited.
 Without an upset, no check fails, and a frame whose residence is out of range
 is never counted at the product, delta or correction check point. The delta
-check of a frame runs until its last beat leaves the block.
+check of a frame runs until the cycle before its last beat appears on the MAC
+transmit port.
 
 The residence check covers the whole residence, so it also guards the range
 decision, which is taken from the residence register. An upset of bits 36 to 39
 of that register in the cycle of the decision moves the frame across the range
 limit and is counted in ``RES_ERR_RESIDENCE`` in either direction. A frame
 that then looks out of range is not edited and, if it is a corrected frame, is
-stomped and counted in ``RANGE_ERR``. A frame that then looks in range is
-edited and stomped.
+stomped and counted in ``RANGE_ERR``, and the product, delta and correction
+checks do not count it. A frame that then looks in range is edited, stomped
+and counted in ``CORRECTED``, and not in ``RANGE_ERR``.
 
 6.7 Fabric errors
 -----------------

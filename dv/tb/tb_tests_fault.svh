@@ -709,10 +709,11 @@ task automatic fi_read_counters(output logic [31:0] values[NUM_COUNTERS]);
   for (int i = 0; i < NUM_COUNTERS; i++) apb.read(REG_COUNTER_BASE + 12'(4 * i), values[i]);
 endtask
 
+// The monitor sets finished on the falling edge, so it is read on the rising
+// edge to keep both simulators in step
 task automatic fi_wait_finished(input fi_job job);
-  @(negedge clk);
-  while (!job.finished) @(negedge clk);
   @(posedge clk);
+  while (!job.finished) @(posedge clk);
 endtask
 
 // ============================================================================
