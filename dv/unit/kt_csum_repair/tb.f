@@ -1,4 +1,5 @@
 +incdir+../../../rtl
++incdir+..
 ../../../rtl/kt_pkg.sv
 ../../../rtl/kt_csum_repair.sv
 tb_kt_csum_repair.sv

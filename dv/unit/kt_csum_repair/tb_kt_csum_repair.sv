@@ -64,11 +64,10 @@ module tb_kt_csum_repair;
   // ==========================================================================
   logic [63:0] rand_state;
 
+  `include "tb_xorshift.svh"
+
   function automatic logic [63:0] next_random();
-    rand_state = rand_state ^ (rand_state << 13);
-    rand_state = rand_state ^ (rand_state >> 7);
-    rand_state = rand_state ^ (rand_state << 17);
-    return rand_state;
+    return xorshift(rand_state);
   endfunction
 
   function automatic int unsigned random_below(input int unsigned limit);

@@ -156,12 +156,7 @@ module tb_kt_mul_signed;
   logic [63:0] stim_state;
   logic [63:0] check_state;
 
-  function automatic logic [63:0] xorshift(inout logic [63:0] state);
-    state = state ^ (state << 13);
-    state = state ^ (state >> 7);
-    state = state ^ (state << 17);
-    return state;
-  endfunction
+  `include "tb_xorshift.svh"
 
   function automatic logic [63:0] next_random();
     return xorshift(stim_state);

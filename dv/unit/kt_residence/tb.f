@@ -1,4 +1,5 @@
 +incdir+../../../rtl
++incdir+..
 ../../../rtl/kt_pkg.sv
 ../../../rtl/kt_residue_check.sv
 ../../../rtl/kt_mul_signed.sv
