@@ -139,7 +139,6 @@ module kt_lane_editor
   logic     [   PLANS-1:0] udp;
   logic     [   PLANS-1:0] capture;
   logic     [   PLANS-1:0] start;
-  logic     [   PLANS-1:0] high_stage;
   logic     [   PLANS-1:0] sum_first;
   logic     [   PLANS-1:0] check;
   logic     [   PLANS-1:0] csum_start;
@@ -170,7 +169,6 @@ module kt_lane_editor
           && (!intake_last_i || intake_keep_i[plan_q[i].corr_lane-1'b1]);
       start[i] = plan_q[i].valid && plan_q[i].complete && hold_in_range_i
           && (plan_q[i].age == add_age[i]);
-      high_stage[i] = plan_q[i].edit && (plan_q[i].age == add_age[i] + KT_AGE_W'(1));
       sum_first[i] = plan_q[i].edit && (plan_q[i].age == add_age[i] + KT_AGE_W'(2));
       check[i] = plan_q[i].edit && (plan_q[i].age >= add_age[i] + KT_AGE_W'(2))
           && (plan_q[i].age <= fill_age[i] + KT_AGE_W'(2));
@@ -215,9 +213,6 @@ module kt_lane_editor
       if (start[i]) begin
         plan_d[i].edit = 1'b1;
         plan_d[i].fail = hold_check_err_i || hold_mismatch_i;
-      end
-      if (high_stage[i] && hold_mismatch_i) begin
-        plan_d[i].fail = 1'b1;
       end
       if (plan_q[i].edit && hold_valid_i && hold_mismatch_i && (hold_tag_i == plan_q[i].tag)) begin
         plan_d[i].fail = 1'b1;
