@@ -18,6 +18,16 @@ sim_run     = $(SIM_TOOL) sim $(SIM_FLAGS) -F $(1) --top $(2) --seed $(3) -initr
 # $(call sim_elab,FILE_LIST,TOP) elaborates a testbench without running it
 sim_elab    = $(SIM_TOOL) elab $(SIM_FLAGS) -F $(1) --top $(2)
 
+# Without -initreg every register and every sequential cell table starts at X.
+# $(call sim_run_x,FILE_LIST,TOP,SEED,PLUSARGS)
+sim_run_x   = $(SIM_TOOL) sim $(SIM_FLAGS) -F $(1) --top $(2) --seed $(3) $(4)
+
+# A netlist runs from X on the cell models with their specify blocks off, so
+# every cell switches in zero time and no timing check runs.
+# $(call sim_gate_run,FILE_LIST,TOP,SEED,PLUSARGS,NETLIST,CELL_MODELS)
+sim_gate_run = $(SIM_TOOL) sim $(SIM_FLAGS) -nospecify -F $(1) $(5) $(addprefix -v ,$(6)) \
+               --top $(2) --seed $(3) $(4)
+
 # ============================================================================
 # Elaboration check
 # ============================================================================
