@@ -207,7 +207,9 @@ task automatic run_test(input string name);
     default: begin
       bit found;
       run_error_test(name, found);
+`ifndef KT_GATE_LEVEL
       if (!found) run_fault_test(name, found);
+`endif
       if (!found) tb_error($sformatf("unknown test %s", name));
     end
   endcase

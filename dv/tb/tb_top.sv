@@ -209,7 +209,9 @@ module tb_top;
 
   `include "tb_tests.svh"
   `include "tb_tests_error.svh"
+`ifndef KT_GATE_LEVEL
   `include "tb_tests_fault.svh"
+`endif
 
   always @(posedge clk) begin
     if (watchdog_limit != 0 && tb_cycle >= watchdog_limit && !finished) begin
