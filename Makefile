@@ -43,6 +43,8 @@ TB_TOP       := tb_top
 TEST_LIST    := dv/tb/tests.txt
 PCAP_CHECK   := dv/scripts/check_pcaps.py
 KNOWN_ISSUES := dv/known_issues.txt
+RESET_X_TOP  := tb_reset_x
+RESET_X_LIST := dv/gate/tb_reset_x.f
 
 LOGS         := $(BUILD)/logs
 STATUS       := $(BUILD)/status
@@ -69,7 +71,7 @@ test_seed     = $(lastword $(subst -, ,$(1)))
 test_args     = +TEST=$(call test_name,$(1)) +SEED=$(call test_seed,$(1)) +OUT_DIR=$(OUT)/$(2)/$(1)
 
 PREFLIGHT    := tools test-list unit-list
-RUNS         := $(UNITS:%=unit-%) $(TESTS:%=sim-%) \
+RUNS         := $(UNITS:%=unit-%) $(TESTS:%=sim-%) reset-x \
                 $(filter-out $(addprefix verilator-,$(addsuffix -%,$(VLT_SKIP))),$(TESTS:%=verilator-%)) \
                 $(if $(wildcard $(PCAP_CHECK)),pcaps)
 
@@ -172,6 +174,10 @@ $(STATUS)/unit-%:
 $(STATUS)/sim-%:
 	@mkdir -p $(OUT)/sim/$*
 	@$(call run_sim,sim-$*,$(call sim_run,$(TB_LIST),$(TB_TOP),$(call test_seed,$*),$(call test_args,$*,sim)))
+
+# Reset from X, in the simulator with every register left at X
+$(STATUS)/reset-x:
+	@$(call run_sim,reset-x,$(call sim_run_x,$(RESET_X_LIST),$(RESET_X_TOP),$(UNIT_SEED)))
 
 # Top-level tests, in Verilator from one build; registers start from random
 # values drawn from the test's seed

@@ -1,0 +1,2 @@
+-F ../../rtl/kt_tc.f
+tb_reset_x.sv
