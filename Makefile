@@ -1,5 +1,5 @@
 # ============================================================================
-# Makefile : lint, tests, elaboration and synthesis
+# Makefile : lint, tests, elaboration, synthesis and gate-level runs
 # ============================================================================
 BUILD       ?= build
 JOBS        ?= $(shell nproc)
@@ -10,7 +10,7 @@ UNIT_SEED   ?= 1
 include tools/tools.mk
 
 .DEFAULT_GOAL := ci
-.PHONY: ci lint elab test synth clean
+.PHONY: ci lint elab test synth gatesim clean
 
 # ============================================================================
 # Design
@@ -33,6 +33,17 @@ SLOW_LIBS    := $(addprefix $(LIB_DIR)/,                      \
                   asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz)
 DONT_USE     := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 SYNTH_DIR    := $(BUILD)/synth
+NETLIST      := $(SYNTH_DIR)/$(TOP).v
+
+# ASAP7 cell models for gate-level simulation
+CELL_DIR     := $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+CELL_MODELS  := $(addprefix $(CELL_DIR)/,                     \
+                  asap7sc7p5t_AO_RVT_TT_201020.v               \
+                  asap7sc7p5t_INVBUF_RVT_TT_201020.v           \
+                  asap7sc7p5t_OA_RVT_TT_201020.v               \
+                  asap7sc7p5t_SEQ_RVT_TT_220101.v              \
+                  asap7sc7p5t_SIMPLE_RVT_TT_201020.v           \
+                  empty.v)
 
 # ============================================================================
 # Testbenches
@@ -198,7 +209,7 @@ $(STATUS)/pcaps:
 	rc=$$?; if [ $$rc -eq 0 ]; then echo PASS; else echo "FAIL exit code $$rc"; fi > $@
 
 # ============================================================================
-# Synthesis (not in CI)
+# Synthesis
 # ============================================================================
 synth:
 	@test -n "$(RTL_SOURCES)" || { echo "synth: no sources in $(RTL_LIST)"; exit 1; }
@@ -210,11 +221,68 @@ synth:
 	@sed 's/^/synth: /' $(SYNTH_DIR)/summary.txt
 
 # ============================================================================
+# Gate-level simulation
+# ============================================================================
+# The netlist of make synth runs the reset test and every top-level test but
+# the upset tests, which reach into the RTL hierarchy and are compiled out
+# under KT_GATE_LEVEL. The pcap check then reads the gate-level captures, and
+# each run is judged as in make test.
+GATE_DIR        := $(BUILD)/gatesim
+GATE_TB_LIST    := dv/gate/tb_top.f
+GATE_RESET_LIST := dv/gate/tb_reset_x_gate.f
+GATE_TESTS      := $(filter-out fault_%,$(TESTS))
+GATE_RUNS       := gate-reset-x $(GATE_TESTS:%=gate-%) $(if $(wildcard $(PCAP_CHECK)),gate-pcaps)
+GATE_MAKE       := $(MAKE) --no-print-directory STATUS=$(GATE_DIR)/status \
+                     LOGS=$(GATE_DIR)/logs OUT=$(abspath $(GATE_DIR))/out
+
+gatesim: synth
+	@for file in $(NETLIST) $(CELL_MODELS); do                                             \
+	  test -f $$file || { echo "gatesim: $$file is missing"; exit 1; };                    \
+	done
+	@test -n "$(GATE_TESTS)" || { echo "gatesim: no test in $(TEST_LIST)"; exit 1; }
+	@rm -rf $(GATE_DIR)
+	@mkdir -p $(GATE_DIR)/status $(GATE_DIR)/logs $(GATE_DIR)/out
+	@$(GATE_MAKE) -k -j$(JOBS) $(addprefix $(GATE_DIR)/status/,$(filter-out gate-pcaps,$(GATE_RUNS))) || true
+	@$(if $(filter gate-pcaps,$(GATE_RUNS)),$(GATE_MAKE) $(GATE_DIR)/status/gate-pcaps || true)
+	@passed=0; failed=0; known=0;                                                          \
+	for run in $(GATE_RUNS); do                                                            \
+	  verdict=$$(cat $(GATE_DIR)/status/$$run 2>/dev/null || echo "FAIL did not run");     \
+	  reason=$$(grep -E "^$$run[[:space:]]+[^[:space:]]" $(KNOWN_ISSUES) 2>/dev/null       \
+	            | head -n 1 | sed -E 's/^[^[:space:]]+[[:space:]]+//');                    \
+	  if [ "$$verdict" = PASS ]; then                                                      \
+	    passed=$$((passed + 1)); echo "pass  $$run";                                       \
+	    [ -z "$$reason" ] || echo "note  $$run passes but is listed as a known issue";     \
+	  elif [ -n "$$reason" ]; then                                                         \
+	    known=$$((known + 1)); echo "known $$run: $${verdict#FAIL } ($$reason)";           \
+	  else                                                                                 \
+	    failed=$$((failed + 1));                                                           \
+	    echo "FAIL  $$run: $${verdict#FAIL } ($(GATE_DIR)/logs/$$run.log)";                \
+	  fi;                                                                                  \
+	done;                                                                                  \
+	[ $$known -eq 0 ] || echo "$$known known issues failed as listed in $(KNOWN_ISSUES)";  \
+	echo "gatesim: $$passed passed, $$failed failed";                                      \
+	[ $$failed -eq 0 ]
+
+# Reset from X on the netlist
+$(STATUS)/gate-reset-x:
+	@$(call run_sim,gate-reset-x,$(call sim_gate_run,$(GATE_RESET_LIST),$(RESET_X_TOP),$(UNIT_SEED),,$(NETLIST),$(CELL_MODELS)))
+
+# Top-level tests on the netlist
+$(STATUS)/gate-%:
+	@mkdir -p $(OUT)/gate/$*
+	@$(call run_sim,gate-$*,$(call sim_gate_run,$(GATE_TB_LIST),$(TB_TOP),$(call test_seed,$*),$(call test_args,$*,gate),$(NETLIST),$(CELL_MODELS)))
+
+# Egress pcaps of the gate-level runs
+$(STATUS)/gate-pcaps:
+	@timeout $(RUN_TIMEOUT) $(PYTHON) $(PCAP_CHECK) $(OUT) > $(LOGS)/gate-pcaps.log 2>&1; \
+	rc=$$?; if [ $$rc -eq 0 ]; then echo PASS; else echo "FAIL exit code $$rc"; fi > $@
+
+# ============================================================================
 # CI
 # ============================================================================
-# All three run even after a failure, and the test summary comes last.
+# Every step runs even after a failure, and the test summary comes last.
 ci:
-	@status=0; for target in lint elab formal mutants coverage test; do $(MAKE) --no-print-directory $$target || status=1; done; exit $$status
+	@status=0; for target in lint elab formal mutants coverage gatesim test; do $(MAKE) --no-print-directory $$target || status=1; done; exit $$status
 
 clean:
 	rm -rf $(BUILD)

@@ -1,0 +1,2 @@
+../../rtl/kt_pkg.sv
+tb_reset_x.sv
