@@ -327,3 +327,198 @@ Verilator never counts.
 The last run gave 187 of 188 line points (99.5 %), 254 of 254 branch points
 and all 37 cover points. The missed line point is the empty default item of
 the parser's header walk, which no frame can reach.
+
+7 Reset from an unknown state
+=============================
+
+The reset testbench ``tb_reset_x`` in ``dv/gate`` drives ``kt_tc_top`` alone.
+Every input is held at a known idle value (valid, select and enable low,
+``mac_tx_ready_i`` high), and every register starts at X, because the
+simulator is run without a random start state. ``rst_ni`` is asserted at time
+0, held for 6 rising edges and released from the clock. The setup phase of a
+read of ``ID`` falls in the first cycle after reset, and the outputs are
+watched for 16 more cycles after the access. Each output is sampled in the
+middle of every cycle. The first sample comes before any rising edge, so the
+first cycle of reset is checked on the asynchronous clear alone.
+
+The checks are listed below with the section of the interface specification
+that sets each value.
+
+.. list-table:: Reset checks
+   :header-rows: 1
+   :widths: 26 56 18
+
+   * - Cycles
+     - Check
+     - Specification
+   * - Every cycle
+     - ``fab_tx_tvalid_o``, ``fab_tx_tlast_o``, ``fab_rx_tready_o``,
+       ``mac_tx_tvalid_o``, ``mac_tx_tlast_o``, ``mac_tx_stomp_o``,
+       ``apb_pready_o`` and ``apb_pslverr_o`` are 0 or 1
+     - 2
+   * - In reset
+     - ``fab_rx_tready_o``, ``fab_tx_tvalid_o``, ``mac_tx_tvalid_o`` and
+       ``apb_pready_o`` are low
+     - 2
+   * - After reset
+     - Both ``tvalid`` and ``tlast`` outputs, ``mac_tx_stomp_o`` and
+       ``apb_pslverr_o`` are low
+     - 2, 7.1
+   * - First cycle after reset
+     - ``fab_rx_tready_o`` is low, and high in every later cycle
+     - 6.1
+   * - Access phase of the read and later
+     - ``apb_pready_o`` is high
+     - 7.1
+   * - Access phase of the read
+     - ``apb_prdata_o`` is 0x4B54_0100
+     - 7.2
+
+``make test`` runs the testbench on the RTL (run ``reset-x``) and ``make
+gatesim`` on the synthesized netlist (run ``gate-reset-x``). Each run made 361
+checks and none failed.
+
+The test was made to fail once, on a scratch copy of the synthesized netlist in
+which the asynchronous clear of the flop that drives ``mac_tx_stomp_o``
+(``u_editor.stomp_q``) was tied to its inactive level. That run failed one
+check (``mac_tx_stomp_o`` unknown at 1.28 ns) and passed 360. The flop loads a
+known value at the first rising edge, so only the sample before that edge sees
+the fault. A scratch copy of the testbench that never asserts ``rst_ni``
+reported all eight outputs unknown on the RTL, which shows that the RTL run
+does start from X.
+
+Only the eight control outputs and the read data of the access are checked. A
+probe on a scratch copy of the testbench found ``fab_tx_tdata_o`` unknown in
+every cycle, and ``mac_tx_tdata_o`` and ``mac_tx_tkeep_o`` unknown from the
+second cycle after reset, each with its ``tvalid`` low. The outputs are sampled
+once a cycle, so an X that comes and goes between two samples is not seen, and
+a register without reset that reaches no output within 18 cycles of reset is
+not seen by this test.
+
+8 Gate-level simulation
+=======================
+
+``make gatesim`` runs synthesis (``make synth``) and then simulates the netlist
+on the ASAP7 RVT cell models of the flow's platform, with the models' specify
+blocks off. Every cell switches in zero time, no timing check runs, and every
+register starts at X. The models are the typical-corner files, which have the
+same logic functions as the slow-corner libraries that synthesis maps to. A
+missing netlist or cell model fails the target.
+
+The top-level testbench is built from ``dv/gate/tb_top.f``, which reads the
+package ``rtl/kt_pkg.sv``, the testbench and the C model, never the RTL
+modules, with ``KT_GATE_LEVEL`` defined. The define leaves out the upset tests
+and their lint waivers, the only parts of the testbench that name signals
+inside the block. Every other test of ``dv/tb/tests.txt`` runs with its seed
+and is checked by the same port models, scoreboard and C model as on the RTL,
+and the pcap check decodes the gate-level captures with tshark. The reset test
+of section 7 runs on the netlist as well. CI runs ``make gatesim``.
+
+The results of one run are listed below. Every test made as many checks as on
+the RTL and ended in the same cycle. The times are those of each test run
+alone on the 8-core build machine with the compiled image already in the
+simulator's cache, beside the same test on the RTL.
+
+.. list-table:: Gate-level results
+   :header-rows: 1
+   :widths: 28 22 16 16 18
+
+   * - Run
+     - Checks passed
+     - Netlist
+     - RTL
+     - Cycles
+   * - ``e2e_smoke``
+     - 31,305
+     - 1.8 s
+     - 1.5 s
+     - 6,879
+   * - ``line_rate``
+     - 62,009
+     - 2.8 s
+     - 2.3 s
+     - 15,121
+   * - ``latency_encaps``
+     - 67,386
+     - 2.1 s
+     - 2.4 s
+     - 13,676
+   * - ``residence_rr``
+     - 292,973
+     - 4.6 s
+     - 2.9 s
+     - 80,256
+   * - ``p2p``
+     - 7,248
+     - 1.8 s
+     - 1.0 s
+     - 1,572
+   * - ``corners``
+     - 18,486
+     - 2.0 s
+     - 1.5 s
+     - 7,286
+   * - ``ready_drops``
+     - 27,967
+     - 1.9 s
+     - 1.4 s
+     - 8,450
+   * - ``apb_regs``
+     - 16,652
+     - 1.8 s
+     - 1.2 s
+     - 4,351
+   * - ``reset_mid``
+     - 21,783
+     - 1.8 s
+     - 1.3 s
+     - 5,109
+   * - ``random_mix``
+     - 38,755
+     - 1.8 s
+     - 1.9 s
+     - 9,232
+   * - ``gap_every_beat``
+     - 13,500
+     - 1.9 s
+     - 1.6 s
+     - 7,464
+   * - ``stray_beats``
+     - 5,828
+     - 1.6 s
+     - 1.3 s
+     - 1,897
+   * - ``counters_all``
+     - 14,806
+     - 2.1 s
+     - 1.2 s
+     - 8,144
+   * - ``reset_traffic``
+     - 85,701
+     - 2.9 s
+     - 2.6 s
+     - 22,219
+   * - ``config_burst``
+     - 27,647
+     - 1.5 s
+     - 1.4 s
+     - 4,973
+   * - ``tb_reset_x``
+     - 361
+     - 0.1 s
+     - 0.2 s
+     - 24
+
+The pcap check decoded 10,162 gate-level frames and none failed. A whole ``make
+gatesim`` took 33 s on the 8-core build machine with an empty cache (25 s with
+the compiled images cached), synthesis included, so CI runs it.
+
+To show that the netlist is what runs, ``e2e_smoke`` was run once on a scratch
+copy of the netlist in which the inverter that drives ``mac_tx_tdata_o[17]``
+was replaced by a buffer. The scoreboard failed 792 checks.
+
+The runs check the logic of the netlist before placement and not its timing.
+No SDF is read, the routed netlist is not simulated because place and route
+has no make target yet, and the upset tests do not run on the netlist, because
+they force registers by their RTL names. Verilator is not used for gate-level
+runs.
