@@ -2,9 +2,6 @@
 // tb_reset_x.sv : control outputs known from reset, flops from X
 // ============================================================================
 module tb_reset_x;
-  timeunit 1ps;
-  timeprecision 1ps;
-
   import kt_pkg::*;
 
   // ==========================================================================
@@ -143,16 +140,14 @@ module tb_reset_x;
     check_known("apb_pready_o", apb_pready);
     check_known("apb_pslverr_o", apb_pslverr);
 
-    // No port accepts or presents a transfer in reset
     if (rst_n !== 1'b1) begin
+      // No port accepts or presents a transfer in reset
       check_level("fab_rx_tready_o in reset", fab_rx_tready, 1'b0);
       check_level("fab_tx_tvalid_o in reset", fab_tx_tvalid, 1'b0);
       check_level("mac_tx_tvalid_o in reset", mac_tx_tvalid, 1'b0);
       check_level("apb_pready_o in reset", apb_pready, 1'b0);
-    end
-
-    // Idle inputs, so both streams stay quiet after reset
-    else begin
+    end else begin
+      // Idle inputs, so both streams stay quiet after reset
       check_level("fab_tx_tvalid_o after reset", fab_tx_tvalid, 1'b0);
       check_level("fab_tx_tlast_o after reset", fab_tx_tlast, 1'b0);
       check_level("mac_tx_tvalid_o after reset", mac_tx_tvalid, 1'b0);
