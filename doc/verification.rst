@@ -381,7 +381,8 @@ checks and none failed.
 The test was made to fail once, on a scratch copy of the synthesized netlist in
 which the asynchronous clear of the flop that drives ``mac_tx_stomp_o``
 (``u_editor.stomp_q``) was tied to its inactive level. That run failed one
-check (``mac_tx_stomp_o`` unknown at 1.28 ns) and passed 360. The flop loads a
+check (``mac_tx_stomp_o`` unknown at the first sample, half a cycle after
+``rst_ni`` fell) and passed 360. The flop loads a
 known value at the first rising edge, so only the sample before that edge sees
 the fault. A scratch copy of the testbench that never asserts ``rst_ni``
 reported all eight outputs unknown on the RTL, which shows that the RTL run
