@@ -514,6 +514,10 @@ The pcap check decoded 10,162 gate-level frames and none failed. A whole ``make
 gatesim`` took 33 s on the 8-core build machine with an empty cache (25 s with
 the compiled images cached), synthesis included, so CI runs it.
 
+Six tests (``random_mix``, ``reset_traffic``, ``reset_mid``, ``corners``,
+``config_burst`` and ``ready_drops``) were also run once on the netlist with
+seeds 101 to 105, outside ``make gatesim``, and all 30 runs passed.
+
 To show that the netlist is what runs, ``e2e_smoke`` was run once on a scratch
 copy of the netlist in which the inverter that drives ``mac_tx_tdata_o[17]``
 was replaced by a buffer. The scoreboard failed 792 checks.
