@@ -195,7 +195,8 @@ The ports are listed below. Widths are in bits.
    * - ``apb_pready_o``
      - out
      - 1
-     - APB4 ready, high in every cycle after reset
+     - APB4 ready, low in reset and high from the first clock edge after
+       reset ends (section 7.1)
    * - ``apb_pslverr_o``
      - out
      - 1
