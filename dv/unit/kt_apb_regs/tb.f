@@ -1,4 +1,5 @@
 +incdir+../../../rtl
++incdir+..
 ../../../rtl/kt_pkg.sv
 ../../../rtl/kt_apb_regs.sv
 tb_kt_apb_regs.sv

@@ -29,8 +29,8 @@ module tb_kt_apb_regs;
   localparam int          NUM_COUNTERS    = 17;
   localparam logic [31:0] COUNT_MAX       = 32'hFFFF_FFFF;
 
-  localparam int          CLK_HALF        = 5;
   localparam int          WATCHDOG_CYCLES = 100_000;
+  localparam string       TB_NAME         = "tb_kt_apb_regs";
   localparam int          MAX_WAITS       = 4;
   localparam int          SETTLE          = 1;   // before sampling combinational outputs
   // verilog_format: on
@@ -72,8 +72,8 @@ module tb_kt_apb_regs;
   // ==========================================================================
   // Clock, reset and DUT
   // ==========================================================================
-  logic                          clk;
-  logic                          rst_n;
+  logic                          clk_i;
+  logic                          rst_ni;
   logic                          psel;
   logic                          penable;
   logic                          pwrite;
@@ -88,12 +88,11 @@ module tb_kt_apb_regs;
   kt_events_t                    events;
   logic       [NUM_COUNTERS-1:0] ev_vec;
 
-  initial clk = 1'b0;
-  always #(CLK_HALF) clk = ~clk;
+  `include "tb_unit.svh"
 
   kt_apb_regs u_dut (
-      .clk_i        (clk),
-      .rst_ni       (rst_n),
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
       .apb_psel_i   (psel),
       .apb_penable_i(penable),
       .apb_pwrite_i (pwrite),
@@ -137,18 +136,6 @@ module tb_kt_apb_regs;
   // ==========================================================================
   // Scoreboard
   // ==========================================================================
-  int unsigned passed;
-  int unsigned failed;
-
-  function automatic void check(input bit condition, input string what);
-    if (condition) begin
-      passed++;
-    end else begin
-      failed++;
-      $display("ERROR: %0t: %s", $time, what);
-    end
-  endfunction
-
   function automatic void check_eq(input string what, input logic [63:0] got,
                                    input logic [63:0] expected);
     check(got === expected, $sformatf("%s: got 0x%0h, expected 0x%0h", what, got, expected));
@@ -278,7 +265,6 @@ module tb_kt_apb_regs;
   // ==========================================================================
   bit          was_out_of_reset;
   bit          clear_seen;
-  int unsigned cycles;
 
   function automatic void check_cfg();
     `CHECK_EQ("cfg.mode", cfg.mode, m_mode);
@@ -291,8 +277,8 @@ module tb_kt_apb_regs;
     `CHECK_EQ("cfg.rate_ratio_res", cfg.rate_ratio_res, ref_res_signed(cfg.rate_ratio));
   endfunction
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
       model_reset();
       was_out_of_reset = 1'b0;
     end else begin
@@ -328,18 +314,13 @@ module tb_kt_apb_regs;
     end
   end
 
-  always @(posedge clk) begin
-    cycles++;
-    if (cycles > WATCHDOG_CYCLES) $fatal(1, "watchdog: %0d cycles", cycles);
-  end
-
   // ==========================================================================
   // Drivers, all changes at the falling edge
   // ==========================================================================
   bit background_events;
   int event_permille;
 
-  always @(negedge clk) begin
+  always @(negedge clk_i) begin
     if (background_events) begin
       for (int i = 0; i < NUM_COUNTERS; i++) ev_vec[i] = ($urandom_range(999) < event_permille);
     end
@@ -356,19 +337,19 @@ module tb_kt_apb_regs;
     pwdata  = write ? wdata : $urandom();
     pstrb   = write ? strobe : 4'b0;
     pprot   = 3'($urandom());
-    @(negedge clk);
+    @(negedge clk_i);
     penable = 1'b1;
     waits   = 0;
     #(SETTLE);
     while (!pready) begin
       waits++;
       if (waits > MAX_WAITS) $fatal(1, "APB transfer at 0x%03h never completed", addr);
-      @(negedge clk);
+      @(negedge clk_i);
       #(SETTLE);
     end
     rdata = prdata;
     err   = pslverr;
-    @(negedge clk);
+    @(negedge clk_i);
     psel    = 1'b0;
     penable = 1'b0;
   endtask
@@ -400,7 +381,7 @@ module tb_kt_apb_regs;
   endtask
 
   task automatic idle(input int n);
-    repeat (n) @(negedge clk);
+    repeat (n) @(negedge clk_i);
   endtask
 
   // Reads every mapped register; the monitor compares each with the model
@@ -620,7 +601,7 @@ module tb_kt_apb_regs;
 
     // Command register reads 0 without an error, and clears only with bit 0 strobed
     ev_vec = '1;
-    repeat (3) @(negedge clk);
+    repeat (3) @(negedge clk_i);
     ev_vec = '0;
     read_expect(A_COUNTER_CTRL, 32'h0, "COUNTER_CTRL reads 0");
     apb_write(A_COUNTER_CTRL, 32'hFFFF_FFFE, 4'hF);
@@ -735,7 +716,7 @@ module tb_kt_apb_regs;
     for (int i = 0; i < NUM_COUNTERS; i++) begin
       repeat (i + 1) begin
         ev_vec = NUM_COUNTERS'(1) << i;
-        @(negedge clk);
+        @(negedge clk_i);
       end
       ev_vec = '0;
       for (int j = 0; j < NUM_COUNTERS; j++) begin
@@ -768,8 +749,8 @@ module tb_kt_apb_regs;
     ev_vec            = '0;
     force_value       = COUNT_MAX - 32'd2;
     force_enable      = '1;
-    @(negedge clk);
-    @(negedge clk);
+    @(negedge clk_i);
+    @(negedge clk_i);
     force_enable = '0;
     foreach (m_count[i]) m_count[i] = COUNT_MAX - 32'd2;
     for (int i = 0; i < NUM_COUNTERS; i++) begin
@@ -778,13 +759,13 @@ module tb_kt_apb_regs;
 
     // Every event line for longer than the headroom
     ev_vec = '1;
-    repeat (6) @(negedge clk);
+    repeat (6) @(negedge clk_i);
     ev_vec = '0;
     for (int i = 0; i < NUM_COUNTERS; i++) begin
       read_expect(counter_addr(i), COUNT_MAX, {COUNTER_NAMES[i], " saturated"});
     end
     ev_vec = '1;
-    repeat (3) @(negedge clk);
+    repeat (3) @(negedge clk_i);
     ev_vec = '0;
     for (int i = 0; i < NUM_COUNTERS; i++) begin
       read_expect(counter_addr(i), COUNT_MAX, {COUNTER_NAMES[i], " stays saturated"});
@@ -798,7 +779,7 @@ module tb_kt_apb_regs;
 
     background_events = 1'b0;
     ev_vec            = '1;
-    repeat (5) @(negedge clk);
+    repeat (5) @(negedge clk_i);
     ev_vec  = '0;
 
     psel    = 1'b1;
@@ -807,13 +788,13 @@ module tb_kt_apb_regs;
     paddr   = A_COUNTER_CTRL;
     pwdata  = 32'h1;
     pstrb   = 4'h1;
-    @(negedge clk);
+    @(negedge clk_i);
     penable = 1'b1;
     ev_vec  = '1;
     #(SETTLE);
     check(pready === 1'b1, "clear access has no wait state");
     err = pslverr;
-    @(negedge clk);
+    @(negedge clk_i);
     psel    = 1'b0;
     penable = 1'b0;
     ev_vec  = '0;
@@ -824,7 +805,7 @@ module tb_kt_apb_regs;
 
     // Increments in the cycle after the clear count again
     ev_vec = '1;
-    @(negedge clk);
+    @(negedge clk_i);
     ev_vec = '0;
     for (int i = 0; i < NUM_COUNTERS; i++) begin
       read_expect(counter_addr(i), 32'h1, {COUNTER_NAMES[i], " counts after clear"});
@@ -839,11 +820,11 @@ module tb_kt_apb_regs;
     pwdata  = '0;
     pstrb   = '0;
     ev_vec  = NUM_COUNTERS'(1) << 7;
-    @(negedge clk);
+    @(negedge clk_i);
     penable = 1'b1;
     #(SETTLE);
     data = prdata;
-    @(negedge clk);
+    @(negedge clk_i);
     psel    = 1'b0;
     penable = 1'b0;
     ev_vec  = '0;
@@ -890,27 +871,27 @@ module tb_kt_apb_regs;
     logic [31:0] data;
     bit          err;
     int          waits;
-    rst_n   = 1'b0;
+    rst_ni  = 1'b0;
     psel    = 1'b1;
     penable = 1'b0;
     pwrite  = write;
     paddr   = addr;
     pwdata  = wdata;
     pstrb   = write ? 4'hF : 4'h0;
-    @(negedge clk);
-    rst_n   = 1'b1;
+    @(negedge clk_i);
+    rst_ni  = 1'b1;
     penable = 1'b1;
     waits   = 0;
     #(SETTLE);
     while (!pready) begin
       waits++;
       if (waits > MAX_WAITS) $fatal(1, "transfer started in reset never completed");
-      @(negedge clk);
+      @(negedge clk_i);
       #(SETTLE);
     end
     data = prdata;
     err  = pslverr;
-    @(negedge clk);
+    @(negedge clk_i);
     psel    = 1'b0;
     penable = 1'b0;
     `CHECK_EQ("setup in reset: wait states", waits, 1);
@@ -938,26 +919,26 @@ module tb_kt_apb_regs;
     paddr   = A_LATENCY;
     pwdata  = 32'hDEAD_BEEF;
     pstrb   = 4'hF;
-    @(negedge clk);
+    @(negedge clk_i);
     penable = 1'b1;
     #(CLK_HALF / 2);
-    rst_n = 1'b0;
+    rst_ni = 1'b0;
     #1;
     check(pready === 1'b0, "pready low at once in reset");
     check(pslverr === 1'b0, "pslverr low in reset");
     check_cfg_reset("asynchronous reset");
 
-    @(negedge clk);
+    @(negedge clk_i);
     psel    = 1'b0;
     penable = 1'b0;
     repeat (3) begin
-      @(negedge clk);
+      @(negedge clk_i);
       check(pready === 1'b0, "pready low during reset");
       check_cfg_reset("during reset");
     end
 
     // Write in the first cycle after reset
-    rst_n = 1'b1;
+    rst_ni = 1'b1;
     apb_write(A_LATENCY, 32'h0BAD_F00D);
     `CHECK_EQ("first-cycle write", cfg.latency, 32'h0BAD_F00D);
     background_events = 1'b0;
@@ -968,9 +949,9 @@ module tb_kt_apb_regs;
     read_expect(A_PACE_OVERHEAD, 32'(OVERHEAD_RESET), "PACE_OVERHEAD back at reset");
 
     // Read in the first cycle after a second reset
-    rst_n = 1'b0;
+    rst_ni = 1'b0;
     idle(2);
-    rst_n = 1'b1;
+    rst_ni = 1'b1;
     apb_read(A_PACE_OVERHEAD, data);
     `CHECK_EQ("first-cycle read", data, 32'(OVERHEAD_RESET));
 
@@ -987,15 +968,12 @@ module tb_kt_apb_regs;
   // Sequence
   // ==========================================================================
   initial begin
-    passed            = 0;
-    failed            = 0;
-    cycles            = 0;
     background_events = 1'b0;
     event_permille    = 0;
     force_enable      = '0;
     force_value       = '0;
     ev_vec            = '0;
-    rst_n             = 1'b0;
+    rst_ni            = 1'b0;
     psel              = 1'b0;
     penable           = 1'b0;
     pwrite            = 1'b0;
@@ -1004,12 +982,12 @@ module tb_kt_apb_regs;
     pstrb             = '0;
     pprot             = '0;
 
-    repeat (3) @(negedge clk);
+    repeat (3) @(negedge clk_i);
     check(pready === 1'b0, "pready low in reset");
     check_cfg_reset("in reset");
 
     // First access in the first cycle after reset
-    rst_n = 1'b1;
+    rst_ni = 1'b1;
     read_expect(A_ID, ID_VALUE, "first-cycle read of ID");
 
     test_reset_values();
@@ -1027,9 +1005,7 @@ module tb_kt_apb_regs;
     test_reset_mid_traffic();
 
     idle(2);
-    $display("tb_kt_apb_regs: %0d passed, %0d failed", passed, failed);
-    if (failed != 0) $fatal(1, "tb_kt_apb_regs failed");
-    $finish;
+    finish_test();
   end
 
 endmodule

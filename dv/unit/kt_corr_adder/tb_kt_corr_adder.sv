@@ -14,6 +14,7 @@ module tb_kt_corr_adder;
   localparam int unsigned MAX_WINDOW = 8;
   localparam int unsigned WATCHDOG_CYCLES = 400000;
   localparam int unsigned WIDE_W = 128;
+  localparam string TB_NAME = "tb_kt_corr_adder";
 
   localparam logic [KT_CORR_W-1:0] CORR_MIN = {1'b1, {(KT_CORR_W - 1) {1'b0}}};
   localparam logic [KT_CORR_W-1:0] ONE_NS = 64'd1 << 16;
@@ -81,10 +82,7 @@ module tb_kt_corr_adder;
     .mismatch_o      (mismatch_o)
   );
 
-  initial begin
-    clk_i = 1'b0;
-    forever #5 clk_i = !clk_i;
-  end
+  `include "tb_unit.svh"
 
   // ==========================================================================
   // Random numbers
@@ -173,28 +171,6 @@ module tb_kt_corr_adder;
       new_value = overflow ? KT_CORR_MAX : sum[KT_CORR_W-1:0];
     end
   endfunction
-
-  // ==========================================================================
-  // Checks
-  // ==========================================================================
-  int unsigned     passed;
-  int unsigned     failed;
-  longint unsigned cycle;
-
-  task automatic check(input bit condition, input string what);
-    if (condition) begin
-      passed++;
-    end else begin
-      failed++;
-      if (failed <= 20) begin
-        $display("FAIL cycle %0d: %s", cycle, what);
-      end
-    end
-  endtask
-
-  always @(posedge clk_i) begin
-    cycle <= cycle + 1;
-  end
 
   // ==========================================================================
   // Upsets
@@ -450,23 +426,16 @@ module tb_kt_corr_adder;
   initial begin
     longint unsigned seed;
     int unsigned     corner_cases;
-    if (!$value$plusargs("SEED=%d", seed)) begin
-      seed = 1;
-    end
+    seed = plusarg_seed();
     $display("tb_kt_corr_adder: seed %0d", seed);
     rand_state       = 64'h9E37_79B9_7F4A_7C15 ^ 64'(seed);
-    passed           = 0;
-    failed           = 0;
-    cycle            = 0;
     sync_i           = 1'b0;
     delta_e2e_i      = '0;
     delta_sync_i     = '0;
     delta_e2e_res_i  = '0;
     delta_sync_res_i = '0;
     drive_idle();
-    rst_ni = 1'b0;
-    repeat (3) @(negedge clk_i);
-    rst_ni = 1'b1;
+    reset_for(3);
     #1;
     check(!ready_o && !mismatch_o, "sum ready or mismatch after reset");
 
@@ -513,26 +482,13 @@ module tb_kt_corr_adder;
     start_i = 1'b1;
     @(negedge clk_i);
     drive_idle();
-    rst_ni = 1'b0;
-    @(negedge clk_i);
-    rst_ni = 1'b1;
+    reset_for(1);
     #1;
     check(!ready_o, "sum ready after a reset in the middle of an add");
     run_case(random_case(), UPSET_NONE, 0);
 
     check(corner_cases == 4 * corner_old.size(), "corner list not run in full");
-    $display("tb_kt_corr_adder: %0d passed, %0d failed", passed, failed);
-    if (failed != 0) begin
-      $fatal(1, "tb_kt_corr_adder: %0d checks failed", failed);
-    end
-    $finish;
-  end
-
-  // Cycle watchdog
-  initial begin
-    repeat (WATCHDOG_CYCLES) @(posedge clk_i);
-    $display("tb_kt_corr_adder: %0d passed, %0d failed", passed, failed + 1);
-    $fatal(1, "tb_kt_corr_adder: watchdog expired after %0d cycles", WATCHDOG_CYCLES);
+    finish_test();
   end
 
 endmodule

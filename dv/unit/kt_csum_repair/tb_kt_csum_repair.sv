@@ -16,6 +16,7 @@ module tb_kt_csum_repair;
   localparam int unsigned CORR_OFFSET = UDP_HEADER + 8;  // in the UDP datagram
   localparam int unsigned CSUM_OFFSET = 6;
   localparam int unsigned WATCHDOG_CYCLES = 200000;
+  localparam string TB_NAME = "tb_kt_csum_repair";
 
   typedef byte unsigned bytes_t[$];
 
@@ -54,10 +55,7 @@ module tb_kt_csum_repair;
     .valid_o  (valid_o)
   );
 
-  initial begin
-    clk_i = 1'b0;
-    forever #5 clk_i = !clk_i;
-  end
+  `include "tb_unit.svh"
 
   // ==========================================================================
   // Random numbers
@@ -175,25 +173,7 @@ module tb_kt_csum_repair;
   // ==========================================================================
   // Checks
   // ==========================================================================
-  int unsigned     passed;
-  int unsigned     failed;
-  longint unsigned cycle;
-  int unsigned     zero_results;
-
-  task automatic check(input bit condition, input string what);
-    if (condition) begin
-      passed++;
-    end else begin
-      failed++;
-      if (failed <= 20) begin
-        $display("FAIL cycle %0d: %s", cycle, what);
-      end
-    end
-  endtask
-
-  always @(posedge clk_i) begin
-    cycle <= cycle + 1;
-  end
+  int unsigned zero_results;
 
   // ==========================================================================
   // Stimulus
@@ -355,19 +335,12 @@ module tb_kt_csum_repair;
 
   initial begin
     longint unsigned seed;
-    if (!$value$plusargs("SEED=%d", seed)) begin
-      seed = 1;
-    end
+    seed = plusarg_seed();
     $display("tb_kt_csum_repair: seed %0d", seed);
     rand_state   = 64'hBF58_476D_1CE4_E5B9 ^ 64'(seed);
-    passed       = 0;
-    failed       = 0;
-    cycle        = 0;
     zero_results = 0;
     drive_idle();
-    rst_ni = 1'b0;
-    repeat (3) @(negedge clk_i);
-    rst_ni = 1'b1;
+    reset_for(3);
     #1;
     check(!valid_o, "checksum valid after reset");
 
@@ -424,18 +397,7 @@ module tb_kt_csum_repair;
     end
 
     check(zero_results >= 2 * DIRECTED_REPEATS, "too few zero results were exercised");
-    $display("tb_kt_csum_repair: %0d passed, %0d failed", passed, failed);
-    if (failed != 0) begin
-      $fatal(1, "tb_kt_csum_repair: %0d checks failed", failed);
-    end
-    $finish;
-  end
-
-  // Cycle watchdog
-  initial begin
-    repeat (WATCHDOG_CYCLES) @(posedge clk_i);
-    $display("tb_kt_csum_repair: %0d passed, %0d failed", passed, failed + 1);
-    $fatal(1, "tb_kt_csum_repair: watchdog expired after %0d cycles", WATCHDOG_CYCLES);
+    finish_test();
   end
 
 endmodule

@@ -12,6 +12,7 @@ module tb_kt_delay_line;
   localparam int unsigned PHASES          = 6;
   localparam int unsigned PHASE_CYCLES    = 4000;
   localparam int unsigned WATCHDOG_CYCLES = 40000;
+  localparam string       TB_NAME         = "tb_kt_delay_line";
   // verilog_format: on
 
   typedef struct {
@@ -56,10 +57,7 @@ module tb_kt_delay_line;
     .failures_o(sva_failures)
   );
 
-  initial begin
-    clk_i = 1'b0;
-    forever #5 clk_i = !clk_i;
-  end
+  `include "tb_unit.svh"
 
   // ==========================================================================
   // Random numbers
@@ -90,20 +88,9 @@ module tb_kt_delay_line;
   // cycles before.
   entry_t          expected      [$];
   longint unsigned cycle;
-  int unsigned     passed;
-  int unsigned     failed;
   int unsigned     watch_entered;
   int unsigned     watch_left;
   int unsigned     full_cycles;
-
-  function automatic void check(input logic ok, input string what);
-    if (ok) begin
-      passed++;
-    end else begin
-      failed++;
-      $error("tb_kt_delay_line: cycle %0d: %s", cycle, what);
-    end
-  endfunction
 
   function automatic int unsigned valid_stages();
     int unsigned count;
@@ -218,13 +205,9 @@ module tb_kt_delay_line;
 
   initial begin
     longint unsigned seed;
-    if (!$value$plusargs("SEED=%d", seed)) begin
-      seed = 1;
-    end
+    seed          = plusarg_seed();
     rng_state     = 64'h9E37_79B9_7F4A_7C15 ^ 64'(seed);
     cycle         = 0;
-    passed        = 0;
-    failed        = 0;
     watch_entered = 0;
     watch_left    = 0;
     full_cycles   = 0;
@@ -254,19 +237,7 @@ module tb_kt_delay_line;
     check(watch_left == watch_entered, $sformatf(
           "watched value entered %0d times, left %0d", watch_entered, watch_left));
     check(sva_failures == 0, $sformatf("%0d property failures", sva_failures));
-
-    $display("tb_kt_delay_line: %0d passed, %0d failed", passed, failed);
-    if (failed != 0) begin
-      $fatal(1, "tb_kt_delay_line: %0d checks failed", failed);
-    end
-    $finish;
-  end
-
-  // Cycle watchdog
-  initial begin
-    repeat (WATCHDOG_CYCLES) @(posedge clk_i);
-    $display("tb_kt_delay_line: %0d passed, %0d failed", passed, failed + 1);
-    $fatal(1, "tb_kt_delay_line: watchdog expired after %0d cycles", WATCHDOG_CYCLES);
+    finish_test();
   end
 
 endmodule

@@ -1,4 +1,5 @@
 +incdir+../../../rtl
++incdir+..
 ../../../rtl/kt_pkg.sv
 ../../../rtl/kt_egress_admit.sv
 ../../../formal/kt_egress_admit_sva.sv

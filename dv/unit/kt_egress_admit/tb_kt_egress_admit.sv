@@ -12,6 +12,7 @@ module tb_kt_egress_admit;
   localparam int unsigned PHASE_FRAMES    = 600;
   localparam int unsigned MAX_BEATS       = 12;
   localparam int unsigned WATCHDOG_CYCLES = 200000;
+  localparam string       TB_NAME         = "tb_kt_egress_admit";
   // verilog_format: on
 
   // Stimulus profile of one phase
@@ -79,10 +80,7 @@ module tb_kt_egress_admit;
     .failures_o     (sva_failures)
   );
 
-  initial begin
-    clk_i = 1'b0;
-    forever #5 clk_i = !clk_i;
-  end
+  `include "tb_unit.svh"
 
   always @(posedge clk_i) begin
     time_i <= time_i + 64'd163840;
@@ -115,8 +113,6 @@ module tb_kt_egress_admit;
   logic        model_admitted;
   logic        model_dropping;
   int unsigned model_length;
-  int unsigned passed;
-  int unsigned failed;
   int unsigned max_credit;
   int unsigned admitted_frames;
   int unsigned cut_frames;
@@ -135,15 +131,6 @@ module tb_kt_egress_admit;
   int unsigned drop_beats;
   int unsigned stray_tail_beats;
   int unsigned cut_tail_beats;
-
-  function automatic void check(input logic ok, input string what);
-    if (ok) begin
-      passed++;
-    end else begin
-      failed++;
-      $error("tb_kt_egress_admit: %0t: %s", $time, what);
-    end
-  endfunction
 
   function automatic void check_event(input string name, input logic seen, input logic expected);
     check(seen == expected, $sformatf("%s %0b, expected %0b", name, seen, expected));
@@ -386,12 +373,8 @@ module tb_kt_egress_admit;
 
   initial begin
     longint unsigned seed;
-    if (!$value$plusargs("SEED=%d", seed)) begin
-      seed = 1;
-    end
+    seed            = plusarg_seed();
     rng_state       = 64'hD1B5_4A32_D192_ED03 ^ 64'(seed);
-    passed          = 0;
-    failed          = 0;
     max_credit      = 0;
     admitted_frames = 0;
     cut_frames      = 0;
@@ -448,19 +431,7 @@ module tb_kt_egress_admit;
              admitted_frames, cut_frames, dropped_frames, max_credit);
     $display("tb_kt_egress_admit: %0d drop beats, %0d taken after a cut", drop_beats,
              cut_tail_beats);
-
-    $display("tb_kt_egress_admit: %0d passed, %0d failed", passed, failed);
-    if (failed != 0) begin
-      $fatal(1, "tb_kt_egress_admit: %0d checks failed", failed);
-    end
-    $finish;
-  end
-
-  // Cycle watchdog
-  initial begin
-    repeat (WATCHDOG_CYCLES) @(posedge clk_i);
-    $display("tb_kt_egress_admit: %0d passed, %0d failed", passed, failed + 1);
-    $fatal(1, "tb_kt_egress_admit: watchdog expired after %0d cycles", WATCHDOG_CYCLES);
+    finish_test();
   end
 
 endmodule

@@ -1,4 +1,5 @@
 +incdir+../../../rtl
++incdir+..
 ../../../rtl/kt_pkg.sv
 ../../../rtl/kt_hdr_parser.sv
 tb_frame_pkg.sv

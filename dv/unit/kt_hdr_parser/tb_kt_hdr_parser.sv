@@ -6,10 +6,10 @@ module tb_kt_hdr_parser;
   import kt_pkg::*;
   import tb_frame_pkg::*;
 
-  localparam int CLK_HALF        = 1;
-  localparam int RESET_CYCLES    = 4;
-  localparam int RANDOM_FRAMES   = 3000;
-  localparam int WATCHDOG_CYCLES = 400000;
+  localparam int    RESET_CYCLES    = 4;
+  localparam int    RANDOM_FRAMES   = 3000;
+  localparam int    WATCHDOG_CYCLES = 400000;
+  localparam string TB_NAME         = "tb_kt_hdr_parser";
 
   typedef struct {
     int       cycle;
@@ -21,19 +21,18 @@ module tb_kt_hdr_parser;
   // ==========================================================================
   // Device under test
   // ==========================================================================
-  logic                         clk;
-  logic                         rst_n;
+  logic                         clk_i;
+  logic                         rst_ni;
   kt_beat_t                     beat;
   logic                         verdict_valid;
   kt_parse_t                    verdict;
   logic      [KT_BEATIDX_W-1:0] verdict_beat;
 
-  initial clk = 1'b0;
-  always #(CLK_HALF) clk = ~clk;
+  `include "tb_unit.svh"
 
   kt_hdr_parser u_dut (
-      .clk_i          (clk),
-      .rst_ni         (rst_n),
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
       .beat_i         (beat),
       .verdict_valid_o(verdict_valid),
       .verdict_o      (verdict),
@@ -46,23 +45,12 @@ module tb_kt_hdr_parser;
   kt_beat_t    stimulus     [ $];
   expect_t     expected     [ $];
   int          frames;
-  int unsigned passed;
-  int unsigned failed;
 
   // Verdict kinds seen, for the end-of-run completeness check
   int          seen_ptp     [ 3] [3];
   int          seen_msg     [16];
   int          seen_not_ptp;
   int          seen_at_last;
-
-  function automatic void check(input bit ok, input string what);
-    if (ok) begin
-      passed++;
-    end else begin
-      failed++;
-      $display("ERROR: %s", what);
-    end
-  endfunction
 
   // Queue one frame; idle_pct is the chance of an idle cycle before each beat
   function automatic void send(input bytes_t frame, input int idle_pct, input bytes_t ghost = {});
@@ -401,10 +389,8 @@ module tb_kt_hdr_parser;
     int unsigned seed;
     int          cycle;
 
-    if (!$value$plusargs("SEED=%d", seed)) seed = 1;
+    seed = 32'(plusarg_seed());
     process::self().srandom(seed);
-    passed       = 0;
-    failed       = 0;
     frames       = 0;
     seen_not_ptp = 0;
     seen_at_last = 0;
@@ -425,25 +411,20 @@ module tb_kt_hdr_parser;
     $display("tb_kt_hdr_parser: seed %0d, %0d frames, %0d cycles", seed, frames, stimulus.size());
     if (stimulus.size() > WATCHDOG_CYCLES) $fatal(1, "stimulus exceeds the cycle watchdog");
 
-    rst_n = 1'b0;
-    beat  = idle_beat();
-    repeat (RESET_CYCLES) @(negedge clk);
-    rst_n = 1'b1;
+    beat = idle_beat();
+    reset_for(RESET_CYCLES);
 
     for (cycle = 0; cycle <= stimulus.size(); cycle++) begin
-      @(negedge clk);
+      @(negedge clk_i);
       monitor(cycle);
       beat = (cycle < stimulus.size()) ? stimulus[cycle] : idle_beat();
     end
-    @(negedge clk);
+    @(negedge clk_i);
     monitor(cycle);
 
     check(expected.size() == 0, $sformatf("%0d verdicts never came", expected.size()));
     completeness();
-
-    $display("tb_kt_hdr_parser: %0d passed, %0d failed", passed, failed);
-    if (failed != 0) $fatal(1, "tb_kt_hdr_parser failed");
-    $finish;
+    finish_test();
   end
 
 endmodule

@@ -6,7 +6,7 @@ module tb_kt_ingress_tagger;
   import kt_pkg::*;
   import tb_frame_pkg::*;
 
-  localparam int CLK_HALF = 1;
+  localparam string TB_NAME = "tb_kt_ingress_tagger";
   localparam int LATENCY = 3;  // MAC port to fabric port
   localparam int EVENT_IN_DELAY = 2;  // frame_in and drop_beat after the beat
   localparam int CFG_DELAY = 0;  // cfg_i is taken in the cycle of the first beat
@@ -41,8 +41,8 @@ module tb_kt_ingress_tagger;
   // ==========================================================================
   // Device under test
   // ==========================================================================
-  logic                         clk;
-  logic                         rst_n;
+  logic                         clk_i;
+  logic                         rst_ni;
   logic                         rx_valid;
   logic         [KT_DATA_W-1:0] rx_data;
   logic         [KT_KEEP_W-1:0] rx_keep;
@@ -59,12 +59,11 @@ module tb_kt_ingress_tagger;
   logic                         ev_fcs_err;
   logic                         ev_drop_beat;
 
-  initial clk = 1'b0;
-  always #(CLK_HALF) clk = ~clk;
+  `include "tb_unit.svh"
 
   kt_ingress_tagger u_dut (
-      .clk_i          (clk),
-      .rst_ni         (rst_n),
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
       .mac_rx_tvalid_i(rx_valid),
       .mac_rx_tdata_i (rx_data),
       .mac_rx_tkeep_i (rx_keep),
@@ -89,8 +88,6 @@ module tb_kt_ingress_tagger;
   bytes_t      no_ghost;
   kt_cfg_t     cfg_now;
   bit          cfg_churn;
-  int unsigned passed;
-  int unsigned failed;
 
   function automatic kt_cfg_t random_cfg(input kt_mode_e mode);
     kt_cfg_t value;
@@ -271,15 +268,6 @@ module tb_kt_ingress_tagger;
   // ==========================================================================
   // Monitor
   // ==========================================================================
-  function automatic void check(input bit ok, input string what);
-    if (ok) begin
-      passed++;
-    end else begin
-      failed++;
-      $display("ERROR: %s", what);
-    end
-  endfunction
-
   function automatic void monitor(input int cycle);
     out_t       want;
     bit   [3:0] events;
@@ -487,10 +475,8 @@ module tb_kt_ingress_tagger;
     int unsigned seed;
     int          cycle;
 
-    if (!$value$plusargs("SEED=%d", seed)) seed = 1;
+    seed = 32'(plusarg_seed());
     process::self().srandom(seed);
-    passed         = 0;
-    failed         = 0;
     seen_drop      = 0;
     seen_fcs       = 0;
     seen_reset_cut = 0;
@@ -498,7 +484,7 @@ module tb_kt_ingress_tagger;
     cfg_churn = 1'b0;
     cfg_now   = random_cfg(KT_MODE_E2E);
 
-    rst_n     = 1'b0;
+    rst_ni    = 1'b0;
     rx_valid  = 1'b0;
     rx_data   = '0;
     rx_keep   = '0;
@@ -525,9 +511,9 @@ module tb_kt_ingress_tagger;
     if (stimulus.size() > WATCHDOG_CYCLES) $fatal(1, "stimulus exceeds the cycle watchdog");
 
     for (cycle = 0; cycle < stimulus.size(); cycle++) begin
-      @(negedge clk);
+      @(negedge clk_i);
       if (cycle > 0) monitor(cycle);
-      rst_n    = !stimulus[cycle].rst;
+      rst_ni    = !stimulus[cycle].rst;
       rx_valid = stimulus[cycle].valid;
       rx_data  = stimulus[cycle].data;
       rx_keep  = stimulus[cycle].keep;
@@ -541,10 +527,7 @@ module tb_kt_ingress_tagger;
     check(seen_drop > 0, "no beat was dropped");
     check(seen_fcs > 0, "no FCS error was forwarded");
     check(seen_reset_cut > 0, "no reset cut a frame");
-
-    $display("tb_kt_ingress_tagger: %0d passed, %0d failed", passed, failed);
-    if (failed != 0) $fatal(1, "tb_kt_ingress_tagger failed");
-    $finish;
+    finish_test();
   end
 
 endmodule

@@ -15,6 +15,7 @@ module tb_kt_mul_signed;
   localparam int unsigned WATCHDOG_CYCLES = 200000;
   localparam int unsigned WIDE_W          = 128;
   localparam longint      ZERO_RESIDUE    = 3 * 7 * 31;
+  localparam string       TB_NAME         = "tb_kt_mul_signed";
 
   localparam logic [KT_RESMUL_W-1:0] RES_MAX = '1;
   localparam logic [    KT_RR_W-1:0] RR_MIN  = {1'b1, {(KT_RR_W - 1) {1'b0}}};
@@ -50,10 +51,7 @@ module tb_kt_mul_signed;
     .valid_o  (valid_o)
   );
 
-  initial begin
-    clk_i = 1'b0;
-    forever #5 clk_i = !clk_i;
-  end
+  `include "tb_unit.svh"
 
   // ==========================================================================
   // Residue comparators
@@ -200,21 +198,8 @@ module tb_kt_mul_signed;
   // ==========================================================================
   operation_t      pending          [$];
   longint unsigned cycle;
-  int unsigned     passed;
-  int unsigned     failed;
   int unsigned     products_checked;
   bit              done;
-
-  task automatic check(input bit condition, input string what);
-    if (condition) begin
-      passed++;
-    end else begin
-      failed++;
-      if (failed <= 20) begin
-        $display("FAIL cycle %0d: %s", cycle, what);
-      end
-    end
-  endtask
 
   always @(posedge clk_i) begin
     cycle <= cycle + 1;
@@ -387,9 +372,7 @@ module tb_kt_mul_signed;
 
   initial begin
     longint unsigned seed;
-    if (!$value$plusargs("SEED=%d", seed)) begin
-      seed = 1;
-    end
+    seed             = plusarg_seed();
     stim_state       = 64'h9E37_79B9_7F4A_7C15 ^ 64'(seed);
     check_state      = 64'hD1B5_4A32_D192_ED03 ^ 64'(seed);
     check_enable     = 1'b0;
@@ -399,8 +382,6 @@ module tb_kt_mul_signed;
     pred_alias       = '0;
     res_operand_res  = '0;
     cycle            = 0;
-    passed           = 0;
-    failed           = 0;
     products_checked = 0;
     done             = 1'b0;
     valid_i          = 1'b0;
@@ -411,9 +392,7 @@ module tb_kt_mul_signed;
 
     // A falling edge on the reset applies it whatever the start state
     rst_ni           = 1'b1;
-    #1 rst_ni = 1'b0;
-    repeat (3) @(negedge clk_i);
-    rst_ni = 1'b1;
+    #1 reset_for(3);
 
     // Corners
     foreach (res_corners[i]) begin
@@ -469,18 +448,7 @@ module tb_kt_mul_signed;
     check(products_checked >= res_corners.size() * rr_corners.size() + RANDOM_OPS + BURST_OPS,
           $sformatf("only %0d products checked", products_checked));
     done = 1'b1;
-    $display("tb_kt_mul_signed: %0d passed, %0d failed", passed, failed);
-    if (failed != 0) begin
-      $fatal(1, "tb_kt_mul_signed: %0d checks failed", failed);
-    end
-    $finish;
-  end
-
-  // Cycle watchdog
-  initial begin
-    repeat (WATCHDOG_CYCLES) @(posedge clk_i);
-    $display("tb_kt_mul_signed: %0d passed, %0d failed", passed, failed + 1);
-    $fatal(1, "tb_kt_mul_signed: watchdog expired after %0d cycles", WATCHDOG_CYCLES);
+    finish_test();
   end
 
 endmodule

@@ -9,6 +9,7 @@ module tb_kt_residence;
   // ==========================================================================
   // verilog_format: off
   localparam int unsigned WATCHDOG_CYCLES = 400000;
+  localparam string       TB_NAME         = "tb_kt_residence";
   localparam int unsigned RANDOM_FRAMES   = 1500;
   localparam int unsigned PACED_FRAMES    = 24;
   localparam int unsigned HOLD_DELAY      = KT_DELTA_CYCLE - 1;   // ctx_valid to hold
@@ -115,29 +116,13 @@ module tb_kt_residence;
     .ev_residue_err_o(residue_err)
   );
 
-  initial begin
-    clk_i = 1'b0;
-    forever #5 clk_i = !clk_i;
-  end
+  `include "tb_unit.svh"
 
   // ==========================================================================
   // Bookkeeping
   // ==========================================================================
   longint unsigned cycle;
-  int unsigned     passed;
-  int unsigned     failed;
   bit              done;
-
-  task automatic check(input bit condition, input string what);
-    if (condition) begin
-      passed++;
-    end else begin
-      failed++;
-      if (failed <= 30) begin
-        $display("FAIL cycle %0d: %s", cycle, what);
-      end
-    end
-  endtask
 
   // Private xorshift generators give the same stimulus in every simulator.
   // Idle cycles of the fabric are filled from a generator of their own.
@@ -665,14 +650,10 @@ module tb_kt_residence;
   initial begin
     longint unsigned                 seed;
     logic            [KT_TIME_W-1:0] departure;
-    if (!$value$plusargs("SEED=%d", seed)) begin
-      seed = 1;
-    end
+    seed               = plusarg_seed();
     stim_state         = 64'h9E37_79B9_7F4A_7C15 ^ 64'(seed);
     fill_state         = 64'hD1B5_4A32_D192_ED03 ^ 64'(seed);
     cycle              = 0;
-    passed             = 0;
-    failed             = 0;
     done               = 1'b0;
     holding            = 1'b0;
     accepted           = 1'b0;
@@ -701,9 +682,7 @@ module tb_kt_residence;
 
     // A falling edge on the reset applies it whatever the start state
     rst_ni = 1'b1;
-    #1 rst_ni = 1'b0;
-    repeat (4) @(negedge clk_i);
-    rst_ni      = 1'b1;
+    #1 reset_for(4);
     mac_ready_i = 1'b1;
     repeat (4) @(negedge clk_i);
 
@@ -917,9 +896,7 @@ module tb_kt_residence;
       // Reset in the middle of traffic, the fabric carries on where it was
       if (frame == RANDOM_FRAMES / 2) begin
         repeat (random_below(20)) @(negedge clk_i);
-        rst_ni = 1'b0;
-        repeat (2) @(negedge clk_i);
-        rst_ni = 1'b1;
+        reset_for(2);
       end
     end
     wait_quiet(HOLD_DELAY + 40);
@@ -931,18 +908,7 @@ module tb_kt_residence;
           "only %0d drop and %0d gap events", drop_events, gap_events));
 
     done = 1'b1;
-    $display("tb_kt_residence: %0d passed, %0d failed", passed, failed);
-    if (failed != 0) begin
-      $fatal(1, "tb_kt_residence: %0d checks failed", failed);
-    end
-    $finish;
-  end
-
-  // Cycle watchdog
-  initial begin
-    repeat (WATCHDOG_CYCLES) @(posedge clk_i);
-    $display("tb_kt_residence: %0d passed, %0d failed", passed, failed + 1);
-    $fatal(1, "tb_kt_residence: watchdog expired after %0d cycles", WATCHDOG_CYCLES);
+    finish_test();
   end
 
 endmodule
