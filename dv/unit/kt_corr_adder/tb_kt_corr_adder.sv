@@ -13,13 +13,10 @@ module tb_kt_corr_adder;
   localparam int unsigned MAX_GAP = 4;
   localparam int unsigned MAX_WINDOW = 8;
   localparam int unsigned WATCHDOG_CYCLES = 400000;
-  localparam int unsigned WIDE_W = 128;
   localparam string TB_NAME = "tb_kt_corr_adder";
 
   localparam logic [KT_CORR_W-1:0] CORR_MIN = {1'b1, {(KT_CORR_W - 1) {1'b0}}};
   localparam logic [KT_CORR_W-1:0] ONE_NS = 64'd1 << 16;
-
-  typedef logic signed [WIDE_W-1:0] wide_t;
 
   // Where an upset is injected, if anywhere
   typedef enum int unsigned {
@@ -125,25 +122,10 @@ module tb_kt_corr_adder;
   // ==========================================================================
   // Reference model
   // ==========================================================================
+  `include "tb_residue.svh"
+
   function automatic wide_t widen(input logic [KT_CORR_W-1:0] value);
     return wide_t'($signed(value));
-  endfunction
-
-  function automatic int unsigned model_mod(input wide_t value, input int unsigned modulus);
-    wide_t remainder;
-    remainder = value % wide_t'(modulus);
-    if (remainder < 0) begin
-      remainder = remainder + wide_t'(modulus);
-    end
-    return int'(remainder);
-  endfunction
-
-  function automatic kt_res_t model_res(input wide_t value);
-    kt_res_t result;
-    result.r3  = 2'(model_mod(value, 3));
-    result.r7  = 3'(model_mod(value, 7));
-    result.r31 = 5'(model_mod(value, 31));
-    return result;
   endfunction
 
   // Wrong by one in one modulus

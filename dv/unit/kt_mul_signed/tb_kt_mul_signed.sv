@@ -13,7 +13,6 @@ module tb_kt_mul_signed;
   localparam int unsigned BURST_OPS       = 4000;
   localparam int unsigned ZERO_RES_OPS    = 500;
   localparam int unsigned WATCHDOG_CYCLES = 200000;
-  localparam int unsigned WIDE_W          = 128;
   localparam longint      ZERO_RESIDUE    = 3 * 7 * 31;
   localparam string       TB_NAME         = "tb_kt_mul_signed";
 
@@ -21,8 +20,6 @@ module tb_kt_mul_signed;
   localparam logic [    KT_RR_W-1:0] RR_MIN  = {1'b1, {(KT_RR_W - 1) {1'b0}}};
   localparam logic [    KT_RR_W-1:0] RR_MAX  = {1'b0, {(KT_RR_W - 1) {1'b1}}};
   // verilog_format: on
-
-  typedef logic signed [WIDE_W-1:0] wide_t;
 
   typedef struct {
     logic [KT_RESMUL_W-1:0] res;
@@ -167,6 +164,8 @@ module tb_kt_mul_signed;
   // ==========================================================================
   // Reference model
   // ==========================================================================
+  `include "tb_residue.svh"
+
   function automatic wide_t model_product(input logic [KT_RESMUL_W-1:0] res,
                                           input logic [KT_RR_W-1:0] rr);
     wide_t res_wide;
@@ -174,23 +173,6 @@ module tb_kt_mul_signed;
     res_wide = wide_t'({{(WIDE_W - KT_RESMUL_W) {1'b0}}, res});
     rr_wide  = wide_t'({{(WIDE_W - KT_RR_W) {rr[KT_RR_W-1]}}, rr});
     return res_wide * rr_wide;
-  endfunction
-
-  function automatic int unsigned model_mod(input wide_t value, input int unsigned modulus);
-    wide_t remainder;
-    remainder = value % wide_t'(modulus);
-    if (remainder < 0) begin
-      remainder = remainder + wide_t'(modulus);
-    end
-    return int'(remainder);
-  endfunction
-
-  function automatic kt_res_t model_res(input wide_t value);
-    kt_res_t result;
-    result.r3  = 2'(model_mod(value, 3));
-    result.r7  = 3'(model_mod(value, 7));
-    result.r31 = 5'(model_mod(value, 31));
-    return result;
   endfunction
 
   // ==========================================================================
