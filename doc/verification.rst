@@ -282,15 +282,21 @@ tracked-beat properties need no such assumption.
 4 Mutants
 =========
 
-Thirty one-line faults were drawn once with ``shuf`` across the units, fifteen
-in control logic and fifteen in the datapath, by ``dv/mutants/draw.py``. They
-are deliberate test bugs, each applied to a copy of the tree and run against
-the test named in its row of ``dv/mutants/mutants.csv``. ``make mutants``
-elaborates every copy first, so a mutant that does not build is never counted
-as killed. A kill is a failure of the test's own checks, of an RTL assertion
-or of the cycle watchdog. All 30 rows are killed and none is waived. The
-first run left four survivors, and the tests that now kill them are described
-in ``dv/mutants/README.rst``.
+Thirty one-line faults were drawn with ``shuf`` across the units by
+``dv/mutants/draw.py``, fifteen in control logic and fifteen in the datapath.
+They are deliberate test bugs, each applied to a copy of the tree and run
+against the test named in its row of ``dv/mutants/mutants.csv``. ``make
+mutants`` elaborates every copy first, so a mutant that does not build is never
+counted as killed. A kill is a failure of the test's own checks, of an RTL
+assertion or of the cycle watchdog.
+
+Row m14 left the table when its line, the lane editor's high-stage mismatch
+clause, was removed, and row m31 was drawn in its place. ``make mutants`` kills
+all 30 rows, and none is waived. Five rows survived their first run. Rows m03,
+m07 and m15 were killed by new checks in the admission unit testbench, row m10
+by moving it to ``corners-6`` and row m31 by moving it to the lane editor unit
+testbench. The rows and their tests are described in
+``dv/mutants/README.rst``.
 
 5 Upset injection
 =================
