@@ -624,7 +624,8 @@ The registers are listed below. Offsets are byte addresses.
      - ``ID``
      - RO
      - 0x4B54_0100
-     - Block identifier and version 1.0
+     - [31:16] block identifier 0x4B54, [15:8] major version 1,
+       [7:0] minor version 0
    * - 0x004
      - ``CTRL``
      - RW

@@ -52,7 +52,10 @@ package kt_pkg;
   localparam logic [3:0]           KT_PTP_VERSION = 4'd2;
   localparam int unsigned          KT_MIN_FRAME   = 60;
   localparam logic [KT_OVH_W-1:0]  KT_OVH_RESET   = 8'd24;
-  localparam logic [31:0]          KT_ID_VALUE    = 32'h4B54_0100;
+  localparam logic [15:0]          KT_ID_BLOCK    = 16'h4B54;
+  localparam logic [7:0]           KT_ID_MAJOR    = 8'd1;
+  localparam logic [7:0]           KT_ID_MINOR    = 8'd0;
+  localparam logic [31:0]          KT_ID_VALUE    = {KT_ID_BLOCK, KT_ID_MAJOR, KT_ID_MINOR};
 
   // ==========================================================================
   // Enumerations

@@ -16,8 +16,15 @@
  * ========================================================================== */
 #define KT_TC_ID_OFFSET              0x000u
 #define KT_TC_ID_RESET               0x4B540100u
-#define KT_TC_ID_VALUE_SHIFT         0u
-#define KT_TC_ID_VALUE_MASK          0xFFFFFFFFu
+#define KT_TC_ID_BLOCK_SHIFT         16u
+#define KT_TC_ID_BLOCK_MASK          0xFFFF0000u
+#define KT_TC_ID_MAJOR_SHIFT         8u
+#define KT_TC_ID_MAJOR_MASK          0x0000FF00u
+#define KT_TC_ID_MINOR_SHIFT         0u
+#define KT_TC_ID_MINOR_MASK          0x000000FFu
+#define KT_TC_ID_BLOCK_VALUE         0x4B54u   /* "KT" */
+#define KT_TC_VERSION_MAJOR          1u
+#define KT_TC_VERSION_MINOR          0u
 
 /* ============================================================================
  * CTRL

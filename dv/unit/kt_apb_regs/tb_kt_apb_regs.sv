@@ -456,8 +456,15 @@ module tb_kt_apb_regs;
 
     check_macro("KT_TC_ID_OFFSET", 32'(A_ID));
     check_macro("KT_TC_ID_RESET", ID_VALUE);
-    check_macro("KT_TC_ID_VALUE_SHIFT", 0);
-    check_macro("KT_TC_ID_VALUE_MASK", 32'hFFFF_FFFF);
+    check_macro("KT_TC_ID_BLOCK_SHIFT", 16);
+    check_macro("KT_TC_ID_BLOCK_MASK", 32'hFFFF_0000);
+    check_macro("KT_TC_ID_MAJOR_SHIFT", 8);
+    check_macro("KT_TC_ID_MAJOR_MASK", 32'h0000_FF00);
+    check_macro("KT_TC_ID_MINOR_SHIFT", 0);
+    check_macro("KT_TC_ID_MINOR_MASK", 32'h0000_00FF);
+    check_macro("KT_TC_ID_BLOCK_VALUE", 32'h4B54);
+    check_macro("KT_TC_VERSION_MAJOR", 1);
+    check_macro("KT_TC_VERSION_MINOR", 0);
 
     check_macro("KT_TC_CTRL_OFFSET", 32'(A_CTRL));
     check_macro("KT_TC_CTRL_RESET", 0);
