@@ -29,7 +29,10 @@ set_thread_count 2
 # period behind that estimate on long carry chains, so the build aims at 95%
 # of the period and both figures keep a margin.
 set_layout_estimate -figures {aim 0.95}
-synthesize
+
+# The inner stages guide the equivalence checker and leave the netlist as it
+# would be without them.
+synthesize -stages $out_dir/stages
 write_netlist $out_dir/$top.v
 
 # ============================================================================

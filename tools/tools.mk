@@ -42,3 +42,51 @@ synth_run   = SYNTH_LIBS='$(4)' SYNTH_DONT_USE='$(5)' SYNTH_INCLUDE='$(6)' SYNTH
                 > $(3)/synth.log 2>&1 \
               && grep -h '\[FLOW-040\]' $(3)/synth.log \
                  | sed 's/^.*\[FLOW-040\] /layout_estimate /' >> $(3)/summary.txt
+
+# ============================================================================
+# Place and route
+# ============================================================================
+PNR_TOOL   := laypnr
+
+# The stock flow runs on the router, with the synthesis netlist in place of
+# its own synthesis. MAKEFLAGS is cleared so that the options of this make do
+# not reach the flow's.
+# $(call pnr_run,CONFIG,WORK_DIR,NETLIST)
+pnr_run     = cd $(abspath $(2)) && MAKEFLAGS= $(MAKE) -f $(FLOW_HOME)/Makefile FLOW_HOME=$(FLOW_HOME) \
+                DESIGN_CONFIG=$(abspath $(1)) WORK_HOME=$(abspath $(2)) \
+                OPENROAD_EXE=$$(command -v $(PNR_TOOL)) SYNTH_NETLIST_FILES=$(abspath $(3)) \
+                finish > $(abspath $(2))/flow.log 2>&1
+
+# ============================================================================
+# Equivalence
+# ============================================================================
+EQUIV_TOOL   := eqcheck
+EQUIV_WALL_S ?= 1800
+
+# The checker refuses inputs in its working folder and paths through links,
+# so the job runs in the real path of OUT_DIR with the reference, the netlist
+# and the stages of synthesis one folder below. Registers are matched freely
+# and an x of the reference must hold for any value. Only exit 0 passes, and
+# the verdict line is printed.
+# $(call equiv_run,TOP,CLOCK,LIBS,INCLUDE_DIR,SOURCES,NETLIST,STAGES,OUT_DIR)
+equiv_run    = rm -rf $(8) && mkdir -p $(8)/in && out=$$(cd $(8) && pwd -P) &&                 \
+               $(SYNTH_TOOL) ref --top $(1) $(addprefix --lib ,$(3)) -I $(4) -o $$out/in/ref.v  \
+                 --findings $$out/in/findings.txt $(5) > $$out/ref.log 2>&1 &&                 \
+               cp $(6) $$out/in/netlist.v && cp -r $(7) $$out/in/stages &&                     \
+               { echo "input_paths:";                                                          \
+                 echo "  - ['in/ref.v', 'in/ref.v.boxes']";                                    \
+                 echo "  - ['in/netlist.v', 'in/ref.v.boxes']";                                \
+                 echo "verilog_design1_top: '$(1)'";                                           \
+                 echo "verilog_design2_top: '$(1)'";                                           \
+                 echo "liberty_files:";                                                        \
+                 $(foreach lib,$(3),echo "  - '$(lib)'";)                                      \
+                 echo "mode: replace";                                                         \
+                 echo "golden_x: free";                                                        \
+                 echo "coarse_cells: true";                                                    \
+                 echo "clock: ['$(2)']";                                                       \
+                 echo "hints: ['in/stages']";                                                  \
+                 echo "budget_wall_s: $(EQUIV_WALL_S)";                                        \
+                 echo "report_json: 'report.json'";                                            \
+                 echo "log_file: 'equiv.log'"; } > $$out/job.yaml &&                           \
+               cd $$out && { $(EQUIV_TOOL) --config job.yaml > run.log 2>&1; rc=$$?;           \
+                 grep -h -m 1 'Verdict:' run.log | sed 's/^.*Verdict: //'; exit $$rc; }
