@@ -1,5 +1,5 @@
 # ============================================================================
-# Makefile : lint, tests, elaboration and synthesis
+# Makefile : lint, tests, elaboration, synthesis and layout
 # ============================================================================
 BUILD       ?= build
 JOBS        ?= $(shell nproc)
@@ -10,7 +10,7 @@ UNIT_SEED   ?= 1
 include tools/tools.mk
 
 .DEFAULT_GOAL := ci
-.PHONY: ci lint elab test synth clean
+.PHONY: ci lint elab test synth pnr equiv clean
 
 # ============================================================================
 # Design
@@ -202,6 +202,42 @@ synth:
 	@$(call synth_run,$(TOP),$(SDC),$(SYNTH_DIR),$(SLOW_LIBS),$(DONT_USE),$(RTL_DIR),$(RTL_SOURCES)) \
 	  || { tail -n 20 $(SYNTH_DIR)/synth.log; echo "synth: failed, see $(SYNTH_DIR)"; exit 1; }
 	@sed 's/^/synth: /' $(SYNTH_DIR)/summary.txt
+
+# ============================================================================
+# Place and route, equivalence (not in CI)
+# ============================================================================
+PNR_CONFIG   := syn/config.mk
+PNR_CHECK    := syn/pnr_check.py
+PNR_DIR      := $(BUILD)/pnr
+PNR_RESULTS  := $(PNR_DIR)/results/asap7/kt_tc/base
+PNR_REPORTS  := $(PNR_DIR)/reports/asap7/kt_tc/base
+PNR_LOGS     := $(PNR_DIR)/logs/asap7/kt_tc/base
+ROUTED       := $(PNR_RESULTS)/6_final.v
+EQUIV_DIR    := $(BUILD)/equiv
+
+pnr: synth
+	@test -f $(FLOW_HOME)/Makefile || { echo "pnr: no flow in $(FLOW_HOME)"; exit 1; }
+	@rm -rf $(PNR_DIR)
+	@mkdir -p $(PNR_DIR)
+	@start=$$(date +%s);                                                                      \
+	($(call pnr_run,$(PNR_CONFIG),$(PNR_DIR),$(SYNTH_DIR)/$(TOP).v))                           \
+	  || { tail -n 20 $(PNR_DIR)/flow.log; echo "pnr: failed, see $(PNR_DIR)/flow.log"; exit 1; }; \
+	echo "pnr: layout took $$(( $$(date +%s) - start )) s"
+	@$(PYTHON) $(PNR_CHECK) --reports $(PNR_REPORTS) --logs $(PNR_LOGS)
+
+# The routed netlist and the synthesis netlist are each proved against the
+# RTL. Both proofs must end in exit 0.
+equiv:
+	@test -f $(ROUTED) || { echo "equiv: $(ROUTED) is missing, run make pnr"; exit 1; }
+	@test -f $(SYNTH_DIR)/$(TOP).v -a -d $(SYNTH_DIR)/stages || { echo "equiv: synthesis output is missing, run make pnr"; exit 1; }
+	@status=0;                                                                                 \
+	for netlist in routed:$(ROUTED) synthesized:$(SYNTH_DIR)/$(TOP).v; do                      \
+	  name=$${netlist%%:*}; file=$${netlist#*:}; start=$$(date +%s);                           \
+	  verdict=$$( ($(call equiv_run,$(TOP),clk_i,$(SLOW_LIBS),$(RTL_DIR),$(RTL_SOURCES),$$file,$(SYNTH_DIR)/stages,$(EQUIV_DIR)/$$name)) ); \
+	  rc=$$?; seconds=$$(( $$(date +%s) - start ));                                            \
+	  if [ $$rc -eq 0 ]; then echo "pass  equiv-$$name: exit 0, $$seconds s, $$verdict";       \
+	  else status=1; echo "FAIL  equiv-$$name: exit $$rc, $$seconds s, $${verdict:-no verdict} ($(EQUIV_DIR)/$$name)"; fi; \
+	done; exit $$status
 
 # ============================================================================
 # CI
