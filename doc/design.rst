@@ -146,3 +146,37 @@ prediction and the residue of the discarded low bits ``D``, because
 ``2^41 * scaled = P + 2^40 - D``. The product, delta and correction checks apply
 only to a residence in range, so a long stay in the fabric never counts as an
 upset.
+
+4 Reset timing
+==============
+
+``rst_ni`` drives the asynchronous clear of every reset flop through one net.
+Synthesis and the layout stages up to placement see that net without a buffer
+tree, so the constraints time ``rst_ni`` to data pins only and cut its
+recovery and removal arcs with a false path. The flow builds the reset buffer
+tree when it resizes the placed netlist (``repair_design`` in the placement
+stage). The table below gives the reset timing in each stage of the layout
+run of ``make pnr``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Stage
+     - Reset timing
+   * - Floorplan, placement
+     - Data pins only, recovery and removal cut
+   * - Clock tree synthesis
+     - Before the clock tree is built, ``syn/pnr_reset.tcl`` removes the cut
+       and turns on the clear-to-output arcs. The repair after the clock tree
+       works on recovery, removal and the paths from ``rst_ni`` through a
+       clear to the outputs. The stage writes its SDC without the cut.
+   * - Global route, final report
+     - The SDC of the clock tree stage is read, and the same hook turns the
+       clear-to-output arcs on again, because that setting is not kept in an
+       SDC.
+
+The final report gives the worst recovery, removal and clear-to-output slack
+and the number of timed paths of each. ``syn/pnr_check.py`` fails the run if
+any of the three has no timed path, which catches a cut that was carried past
+the clock tree stage.

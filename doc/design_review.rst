@@ -134,8 +134,9 @@ runs and passes in the current tree.
      - medium
      - The integrator must assert and release the reset from a clock flop,
        and the constraints time the reset input.
-     - ``make synth`` (reset input delay)
-     - partly: the clear-to-output arcs are not timed before layout
+     - ``make synth`` (reset input delay), ``make pnr`` (recovery, removal
+       and clear-to-output paths after routing, both corners)
+     - passes in ``make pnr``, which is outside ``make ci``
    * - R2-5
      - A data frame held 1.5 ms raised the product check, so congestion was
        counted as upsets.
@@ -148,7 +149,9 @@ runs and passes in the current tree.
 ========
 
 The status column gives the result of the named test in the last run of
-``make ci`` on this tree. Finding R2-4 is met by the specification's rule and
-by the timing of the reset input, but synthesis does not time the paths from
-the asynchronous clear of a flop to the outputs. They must be timed at layout,
-which has no make target yet, and this is listed in the README's known issues.
+``make ci`` on this tree, except for R2-4. Finding R2-4 is met by the
+specification's rule and by the timing of the reset input. Synthesis does not
+time the paths from the asynchronous clear of a flop to the outputs, so they
+are timed in the layout run of ``make pnr`` from the clock tree stage on, with
+recovery and removal, and the run fails if any of them misses or is not timed.
+``make pnr`` is not part of ``make ci``.
