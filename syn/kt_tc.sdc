@@ -43,7 +43,8 @@ set_input_delay -clock clk_i -min $reset_min [get_ports rst_ni]
 
 # rst_ni reaches every asynchronous reset pin through one net that has no
 # buffer tree before placement, so its recovery and removal arcs are cut here
-# and only its paths to data pins are timed. The layout must remove this
-# exception (unset_path_exceptions with the same -from and -to) once the reset
-# net has been buffered after placement.
+# and only its paths to data pins are timed. The placement stage of the layout
+# buffers the net, and syn/pnr_reset.tcl removes this exception at the start
+# of clock tree synthesis (unset_path_exceptions with the same -from and -to),
+# so recovery, removal and the clear-to-output paths are timed from there on.
 set_false_path -from [get_ports rst_ni] -to [all_registers -async_pins]
