@@ -24,6 +24,12 @@
     name: assert property (@(posedge clk) disable iff (!(rst_n) || !$sampled(rst_n)) (prop)) \
       else $error("%m: %s failed", `"name`");
 
+  // Concurrent check on clk_i in every cycle, reset included, for rules
+  // that state what the block does while rst_ni is low
+  `define KT_ASSERT_ALWAYS(name, prop) \
+    name: assert property (@(posedge clk_i) (prop)) \
+      else $error("%m: %s failed", `"name`");
+
   // No X or Z on a signal while out of reset
   `define KT_ASSERT_KNOWN(name, sig) \
     name: assert property (@(posedge clk_i) disable iff (!rst_ni || !$sampled(rst_ni)) !$isunknown(sig)) \
@@ -43,6 +49,7 @@
 
   `define KT_ASSERT(name, prop)
   `define KT_ASSERT_CLK(name, prop, clk, rst_n)
+  `define KT_ASSERT_ALWAYS(name, prop)
   `define KT_ASSERT_KNOWN(name, sig)
   `define KT_ASSERT_STABLE(name, cond, sig)
   `define KT_COVER(name, prop)
