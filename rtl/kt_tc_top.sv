@@ -51,6 +51,8 @@ module kt_tc_top
   output logic                 apb_pslverr_o
 );
 
+  `include "kt_assert.svh"
+
   // ==========================================================================
   // Configuration and counters
   // ==========================================================================
@@ -313,5 +315,79 @@ module kt_tc_top
     events.fab_gap                        = fab_gap;
     events.fab_err                        = fab_err;
   end
+
+  // ==========================================================================
+  // Port assertions
+  // ==========================================================================
+  // Rules on the MAC receive, fabric receive and APB inputs check the
+  // environment. The others check the block.
+`ifndef KT_NO_ASSERT
+  logic fab_tx_open_q;
+  logic apb_access;
+  logic apb_done;
+
+  function automatic logic keep_contiguous(input logic [KT_KEEP_W-1:0] keep);
+    return keep[0] && ((keep & (keep + 1'b1)) == '0);
+  endfunction
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fab_tx_open_q <= 1'b0;
+    end else if (fab_tx_tvalid_o) begin
+      fab_tx_open_q <= !fab_tx_tlast_o;
+    end
+  end
+
+  assign apb_access = apb_psel_i && apb_penable_i;
+  assign apb_done   = apb_access && apb_pready_o;
+
+  // MAC receive
+  `KT_ASSERT(MacRxKeepContiguous, mac_rx_tvalid_i |-> keep_contiguous(mac_rx_tkeep_i))
+  `KT_ASSERT(MacRxKeepFull, mac_rx_tvalid_i && !mac_rx_tlast_i |-> &mac_rx_tkeep_i)
+
+  // Toward the fabric
+  `KT_ASSERT(FabTxKeepContiguous, fab_tx_tvalid_o |-> keep_contiguous(fab_tx_tkeep_o))
+  `KT_ASSERT(FabTxKeepFull, fab_tx_tvalid_o && !fab_tx_tlast_o |-> &fab_tx_tkeep_o)
+  `KT_ASSERT(FabTxSofOnFirst, fab_tx_tvalid_o |-> fab_tx_tuser_o.sof == !fab_tx_open_q)
+  `KT_ASSERT(FabTxFirstFieldsClear, fab_tx_tvalid_o && fab_tx_open_q |->
+             (fab_tx_tuser_o.ts == '0) && (fab_tx_tuser_o.link_delay == '0) &&
+             (fab_tx_tuser_o.asym == '0))
+  `KT_ASSERT(FabTxLastFieldsClear, fab_tx_tvalid_o && !fab_tx_tlast_o |->
+             (fab_tx_tuser_o.cls == KT_CLASS_DATA) && !fab_tx_tuser_o.err)
+
+  // From the fabric
+  `KT_ASSERT(FabRxKeepContiguous, fab_rx_tvalid_i |-> keep_contiguous(fab_rx_tkeep_i))
+  `KT_ASSERT(FabRxKeepFull, fab_rx_tvalid_i && !fab_rx_tlast_i |-> &fab_rx_tkeep_i)
+  `KT_ASSERT(FabRxValidHeld, fab_rx_tvalid_i && !fab_rx_tready_o |=> fab_rx_tvalid_i)
+  `KT_ASSERT(FabRxBeatHeld, fab_rx_tvalid_i && !fab_rx_tready_o |=>
+             $stable({fab_rx_tdata_i, fab_rx_tkeep_i, fab_rx_tlast_i}))
+  `KT_ASSERT(FabRxUserHeld, fab_rx_tvalid_i && !fab_rx_tready_o |=> $stable(fab_rx_tuser_i))
+
+  // MAC transmit
+  `KT_ASSERT(MacTxKeepContiguous, mac_tx_tvalid_o |-> keep_contiguous(mac_tx_tkeep_o))
+  `KT_ASSERT(MacTxKeepFull, mac_tx_tvalid_o && !mac_tx_tlast_o |-> &mac_tx_tkeep_o)
+  `KT_ASSERT(MacTxNoGap, mac_tx_tvalid_o && !mac_tx_tlast_o |=> mac_tx_tvalid_o)
+  `KT_ASSERT(MacTxStompOnLast, mac_tx_tvalid_o && mac_tx_stomp_o |-> mac_tx_tlast_o)
+
+  // APB requests
+  `KT_ASSERT(ApbEnableInTransfer, apb_penable_i |-> apb_psel_i)
+  `KT_ASSERT(ApbAccessFollows, apb_psel_i && !apb_done |=> apb_access)
+  `KT_ASSERT(ApbRequestHeld, apb_psel_i && !apb_done |=>
+             $stable({apb_paddr_i, apb_pwrite_i, apb_pprot_i}) &&
+             (!apb_pwrite_i || $stable({apb_pwdata_i, apb_pstrb_i})))
+  `KT_ASSERT(ApbEnableDrops, apb_done |=> !apb_penable_i)
+
+  // APB responses
+  `KT_ASSERT(ApbReadyAfterReset, $past(rst_ni) |-> apb_pready_o)
+  `KT_ASSERT(ApbErrorInAccess, apb_pslverr_o |-> apb_access)
+  `KT_ASSERT(ApbReadDataKnown, apb_done && !apb_pwrite_i |-> !$isunknown(apb_prdata_o))
+
+  // Quiet in reset. These run while rst_ni is low, because the MAC and the
+  // fabric may sample the outputs in every cycle of a reset.
+  `KT_ASSERT_ALWAYS(FabReadyLowInReset, !rst_ni |-> !fab_rx_tready_o)
+  `KT_ASSERT_ALWAYS(FabValidLowInReset, !rst_ni |-> !fab_tx_tvalid_o)
+  `KT_ASSERT_ALWAYS(MacValidLowInReset, !rst_ni |-> !mac_tx_tvalid_o)
+  `KT_ASSERT_ALWAYS(ApbReadyLowInReset, !rst_ni |-> !apb_pready_o)
+`endif
 
 endmodule
