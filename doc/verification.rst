@@ -327,3 +327,317 @@ Verilator never counts.
 The last run gave 187 of 188 line points (99.5 %), 254 of 254 branch points
 and all 37 cover points. The missed line point is the empty default item of
 the parser's header walk, which no frame can reach.
+
+7 Top-level port assertions
+===========================
+
+``kt_tc_top`` checks its own ports with concurrent assertions written from the
+Kamet-TC interface specification, sections 2, 3.1, 3.3, 6.2 and 7.1. Rules on
+the MAC receive, fabric receive and APB request inputs check the environment,
+which is the testbench in the top-level tests. The other rules check the block.
+They are compiled out with ``SYNTHESIS`` like the assertions of the units,
+together with the one register they need, which follows whether a frame toward
+the fabric is open.
+
+Every rule except the four reset rules is disabled while ``rst_ni`` is low. The
+reset rules use ``KT_ASSERT_ALWAYS``, which has no ``disable iff``, because the
+specification states what the outputs do during reset. In the table, a good
+``tkeep`` is non-zero and holds a run of set bits that starts at lane 0.
+
+7.1 Assertions
+--------------
+
+The assertions are listed below, in the order of the ports.
+
+.. list-table:: Port assertions of kt_tc_top
+   :header-rows: 1
+   :widths: 26 12 62
+
+   * - Assertion
+     - Checks
+     - Rule
+   * - ``MacRxKeepContiguous``
+     - environment
+     - A valid MAC receive beat has a good ``tkeep``.
+   * - ``MacRxKeepFull``
+     - environment
+     - A valid MAC receive beat other than the last has every ``tkeep`` bit
+       set.
+   * - ``FabTxKeepContiguous``
+     - block
+     - A valid beat toward the fabric has a good ``tkeep``.
+   * - ``FabTxKeepFull``
+     - block
+     - A valid beat toward the fabric other than the last has every ``tkeep``
+       bit set.
+   * - ``FabTxSofOnFirst``
+     - block
+     - ``sof`` is set on the first beat of every frame toward the fabric and on
+       no other beat. A first beat is the first valid beat after reset or after
+       a ``tlast`` beat.
+   * - ``FabTxFirstFieldsClear``
+     - block
+     - ``ts``, ``link_delay`` and ``asym`` are zero on every valid beat that is
+       not a first beat.
+   * - ``FabTxLastFieldsClear``
+     - block
+     - ``cls`` is data (0) and ``err`` is 0 on every valid beat that is not a
+       last beat.
+   * - ``FabRxKeepContiguous``
+     - environment
+     - A valid fabric beat has a good ``tkeep``.
+   * - ``FabRxKeepFull``
+     - environment
+     - A valid fabric beat other than the last has every ``tkeep`` bit set.
+   * - ``FabRxValidHeld``
+     - environment
+     - A fabric beat that is not taken is still valid in the next cycle.
+   * - ``FabRxBeatHeld``
+     - environment
+     - A fabric beat that is not taken keeps its ``tdata``, ``tkeep`` and
+       ``tlast`` in the next cycle.
+   * - ``FabRxUserHeld``
+     - environment
+     - A fabric beat that is not taken keeps its ``tuser`` in the next cycle.
+   * - ``MacTxKeepContiguous``
+     - block
+     - A valid MAC transmit beat has a good ``tkeep``.
+   * - ``MacTxKeepFull``
+     - block
+     - A valid MAC transmit beat other than the last has every ``tkeep`` bit
+       set.
+   * - ``MacTxNoGap``
+     - block
+     - A MAC transmit beat other than the last is followed by a valid beat in
+       the next cycle, unless reset is asserted in between.
+   * - ``MacTxStompOnLast``
+     - block
+     - ``mac_tx_stomp_o`` is set on a valid beat only if it is the last.
+   * - ``ApbEnableInTransfer``
+     - environment
+     - ``apb_penable_i`` is high only while ``apb_psel_i`` is high.
+   * - ``ApbAccessFollows``
+     - environment
+     - A setup phase, or an access phase with ``apb_pready_o`` low, is followed
+       by an access phase.
+   * - ``ApbRequestHeld``
+     - environment
+     - Address, direction and protection are held from the setup phase to the
+       end of the access, and so are the data and strobes of a write.
+   * - ``ApbEnableDrops``
+     - environment
+     - ``apb_penable_i`` is low in the cycle after an access completes.
+   * - ``ApbReadyAfterReset``
+     - block
+     - ``apb_pready_o`` is high from the first clock edge after reset ends.
+   * - ``ApbErrorInAccess``
+     - block
+     - ``apb_pslverr_o`` is high only in an access phase.
+   * - ``ApbReadDataKnown``
+     - block
+     - ``apb_prdata_o`` has no unknown bit when a read completes.
+   * - ``FabReadyLowInReset``
+     - block
+     - ``fab_rx_tready_o`` is low in every cycle with ``rst_ni`` low.
+   * - ``FabValidLowInReset``
+     - block
+     - ``fab_tx_tvalid_o`` is low in every cycle with ``rst_ni`` low.
+   * - ``MacValidLowInReset``
+     - block
+     - ``mac_tx_tvalid_o`` is low in every cycle with ``rst_ni`` low.
+   * - ``ApbReadyLowInReset``
+     - block
+     - ``apb_pready_o`` is low in every cycle with ``rst_ni`` low.
+
+The specification keeps ``apb_pready_o`` high in every cycle after reset, not
+only in access phases, so ``ApbReadyAfterReset`` checks that. Only
+``apb_pslverr_o`` is confined to the access phase.
+
+7.2 Results
+-----------
+
+``make test`` with these assertions passed all 47 runs (9 unit testbenches, 19
+top-level tests in the simulator, 18 in Verilator and the pcap check), and no
+port assertion fired. They found no bug in the block and no breach of an input
+rule by the testbench.
+
+7.3 Firing runs
+---------------
+
+Each assertion was shown to fire by a deliberate test bug. The tree was copied
+to a folder under ``build/fire/``, one fault that breaks the assertion's rule
+was planted in the copy's RTL or testbench, and one top-level test was run on
+the copy in the simulator. These runs were made once by hand and are not part
+of CI or of any make target. One run took the commands below, with the names
+taken from a row of the table.
+
+.. code-block:: sh
+
+   mkdir -p build/fire/NAME
+   git ls-files -z | xargs -0 cp --parents -t build/fire/NAME
+   sed -i -e 'FAULT' build/fire/NAME/FILE
+   make -C build/fire/NAME test RUNS=sim-TEST
+   grep -c 'NAME failed' build/fire/NAME/build/logs/sim-TEST.log
+
+The runs are listed below. Every run failed. The result gives how often the
+assertion fired and any other assertion that fired with it.
+
+.. list-table:: Deliberate test bugs on copies, run once
+   :header-rows: 1
+   :widths: 22 42 14 22
+
+   * - Assertion
+     - Fault planted on the copy
+     - Test
+     - Result
+   * - ``MacRxKeepContiguous``
+     - Testbench MAC receiver sets lanes 1 and up of a partial last beat
+       instead of lanes 0 and up
+     - ``e2e_smoke-1``
+     - 217 times, with the parser's ``a_last_keep_contiguous`` and
+       ``FabTxKeepContiguous``
+   * - ``MacRxKeepFull``
+     - Testbench MAC receiver clears lane 7 of every beat but the last
+     - ``e2e_smoke-1``
+     - 5,033 times, with ``a_full_keep_inside`` and ``FabTxKeepFull``
+   * - ``FabTxKeepContiguous``
+     - ``fab_tx_tkeep_o`` rotated by one lane in ``kt_ingress_tagger``
+     - ``e2e_smoke-1``
+     - 213 times
+   * - ``FabTxKeepFull``
+     - Lane 7 of ``fab_tx_tkeep_o`` cleared on every beat but the last
+     - ``e2e_smoke-1``
+     - 5,033 times
+   * - ``FabTxSofOnFirst``
+     - ``sof`` toward the fabric also set on every last beat in
+       ``kt_ingress_tagger``
+     - ``e2e_smoke-1``
+     - 250 times, with ``a_out_sof_opens``
+   * - ``FabTxFirstFieldsClear``
+     - Timestamp toward the fabric sent on every beat in
+       ``kt_ingress_tagger``
+     - ``e2e_smoke-1``
+     - 5,033 times, with ``a_out_first_fields``
+   * - ``FabTxLastFieldsClear``
+     - FCS error bit taken from every MAC beat, not only the last, in
+       ``kt_ingress_tagger``
+     - ``e2e_smoke-1``
+     - 2,488 times, with ``a_out_last_fields``
+   * - ``FabRxKeepContiguous``
+     - Testbench fabric sets lanes 1 and up of a partial last beat
+     - ``e2e_smoke-1``
+     - 235 times, with ``a_last_keep_contiguous`` and
+       ``MacTxKeepContiguous``
+   * - ``FabRxKeepFull``
+     - Testbench fabric clears lane 7 of every beat but the last
+     - ``e2e_smoke-1``
+     - 5,245 times, with ``a_full_keep_inside`` and ``MacTxKeepFull``
+   * - ``FabRxValidHeld``
+     - Testbench fabric drops ``tvalid`` while its beat waits for
+       ``fab_rx_tready_o``
+     - ``line_rate-2``
+     - 380 times, with ``TvalidHeld``
+   * - ``FabRxBeatHeld``
+     - Testbench fabric inverts ``tdata`` while its beat waits
+     - ``line_rate-2``
+     - 3,272 times, with ``BeatHeld``
+   * - ``FabRxUserHeld``
+     - Testbench fabric inverts ``tuser.ts`` while its beat waits
+     - ``line_rate-2``
+     - 3,272 times, with ``SidebandHeld``
+   * - ``MacTxKeepContiguous``
+     - ``mac_tx_tkeep_o`` rotated by one lane in ``kt_lane_editor``
+     - ``e2e_smoke-1``
+     - 213 times, with ``SameLength``
+   * - ``MacTxKeepFull``
+     - Lane 7 of ``mac_tx_tkeep_o`` cleared on every beat but the last
+     - ``e2e_smoke-1``
+     - 5,033 times, with ``SameLength``
+   * - ``MacTxNoGap``
+     - ``mac_tx_tvalid_o`` low on a beat other than the last whose data bit 0
+       is set
+     - ``e2e_smoke-1``
+     - 1,202 times, with ``NoGapInFrame`` and ``SameValid``
+   * - ``MacTxStompOnLast``
+     - Stomp registered on every beat of a stomped frame, not only the last
+     - ``corners-6``
+     - 54 times, with ``StompOnLastOnly``
+   * - ``ApbEnableInTransfer``
+     - Testbench APB interface starts with ``penable`` high, so it stays high
+       with ``psel`` low until the first access
+     - ``e2e_smoke-1``
+     - Once
+   * - ``ApbAccessFollows``
+     - Testbench APB driver gives every access two setup cycles
+     - ``apb_regs-8``
+     - 424 times, with ``a_apb_access_follows``, and with
+       ``ApbErrorInAccess`` because the block then shows ``pslverr`` in the
+       second setup cycle
+   * - ``ApbRequestHeld``
+     - Testbench APB driver inverts ``pprot`` in the access phase
+     - ``apb_regs-8``
+     - 423 times
+   * - ``ApbEnableDrops``
+     - Testbench APB driver holds ``psel`` and ``penable`` one cycle after
+       the access completes
+     - ``apb_regs-8``
+     - 423 times, with ``a_apb_setup_first``
+   * - ``ApbReadyAfterReset``
+     - ``apb_pready_o`` low in the cycle after every completed access
+     - ``apb_regs-8``
+     - 423 times, with ``a_apb_ready_after_reset``
+   * - ``ApbErrorInAccess``
+     - ``apb_pslverr_o`` driven from the setup-phase decode instead of its
+       register
+     - ``apb_regs-8``
+     - 66 times, with ``a_apb_quiet_outside_access``
+   * - ``ApbReadDataKnown``
+     - Read data register loaded with unknown bits on every read
+     - ``apb_regs-8``
+     - 259 times, with ``a_prdata_known``
+   * - ``FabReadyLowInReset``
+     - Registered MAC ready in ``kt_egress_admit`` reset to 1
+     - ``reset_mid-9``
+     - 21 times, with ``NoReadyInReset``
+   * - ``FabValidLowInReset``
+     - Output valid register of ``kt_ingress_tagger`` reset to 1
+     - ``reset_mid-9``
+     - 21 times
+   * - ``MacValidLowInReset``
+     - Output valid register of ``kt_lane_editor`` reset to 1
+     - ``reset_mid-9``
+     - 9 times, in every cycle of the first two resets, after which the test
+       stopped on its watchdog
+   * - ``ApbReadyLowInReset``
+     - Ready register of ``kt_apb_regs`` reset to 1
+     - ``reset_mid-9``
+     - 21 times
+
+Five of the faults (``MacTxNoGap``, ``FabRxBeatHeld``, ``ApbEnableDrops``,
+``FabTxSofOnFirst`` and ``MacValidLowInReset``) were also run once on copies in
+Verilator. Verilator stops the run at the first failed assertion, which was the
+unit's own in four of them, so each binary was run again with
+``+verilator+error+limit+20``. The top-level assertion then fired in all five.
+
+7.4 Limits
+----------
+
+* ``ApbReadDataKnown`` can fire only in the simulator, because Verilator gives
+  every unknown bit a value.
+* The reset rules are sampled at clock edges, as the MAC and the fabric sample
+  the outputs. The path from ``rst_ni`` through the asynchronous clear of the
+  flops to the outputs is not timed by synthesis.
+* Several rules repeat assertions of the units at the port. They are
+  ``TvalidHeld``, ``BeatHeld``, ``SidebandHeld`` and ``NoReadyInReset`` of
+  ``kt_egress_admit``, ``a_out_sof_opens``, ``a_out_first_fields`` and
+  ``a_out_last_fields`` of ``kt_ingress_tagger``, ``NoGapInFrame`` and
+  ``StompOnLastOnly`` of ``kt_lane_editor``, and ``a_apb_access_follows``,
+  ``a_apb_addr_stable``, ``a_apb_wdata_stable`` and ``a_apb_ready_after_reset``
+  of ``kt_apb_regs``. In Verilator the unit's assertion usually fails first.
+* The assertions check where sideband fields are placed, not their values. The
+  timestamp, link delay, asymmetry, class and ``err`` values are checked by the
+  testbench only.
+* The input rules are disabled during reset, and the specification sets no rule
+  for a fabric beat that waits across a reset. The APB rule that read strobes
+  are zero is asserted in ``kt_apb_regs`` only.
+* The port assertions add no cover point.
