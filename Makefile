@@ -82,7 +82,7 @@ test_seed     = $(lastword $(subst -, ,$(1)))
 test_args     = +TEST=$(call test_name,$(1)) +SEED=$(call test_seed,$(1)) +OUT_DIR=$(OUT)/$(2)/$(1)
 
 PREFLIGHT    := tools test-list unit-list
-RUNS         := $(UNITS:%=unit-%) $(TESTS:%=sim-%) reset-x \
+RUNS         := model $(UNITS:%=unit-%) $(TESTS:%=sim-%) reset-x \
                 $(filter-out $(addprefix verilator-,$(addsuffix -%,$(VLT_SKIP))),$(TESTS:%=verilator-%)) \
                 $(if $(wildcard $(PCAP_CHECK)),pcaps)
 
@@ -159,7 +159,7 @@ test:
 # Preflight: a missing tool, test list or testbench is a failure
 $(STATUS)/tools:
 	@missing="";                                                                           \
-	for tool in $(SIM_TOOL) verilator timeout $(if $(filter pcaps,$(RUNS)),$(PYTHON) tshark); do \
+	for tool in $(SIM_TOOL) verilator gcc timeout $(if $(filter pcaps,$(RUNS)),$(PYTHON) tshark); do \
 	  command -v $$tool > /dev/null || missing="$$missing $$tool";                         \
 	done;                                                                                  \
 	if [ -n "$$missing" ]; then echo "FAIL missing:$$missing"; else echo PASS; fi > $@
@@ -185,6 +185,10 @@ $(STATUS)/unit-%:
 $(STATUS)/sim-%:
 	@mkdir -p $(OUT)/sim/$*
 	@$(call run_sim,sim-$*,$(call sim_run,$(TB_LIST),$(TB_TOP),$(call test_seed,$*),$(call test_args,$*,sim)))
+
+# Self-test of the C reference model
+$(STATUS)/model:
+	@$(call run_sim,model,$(MAKE) --no-print-directory -C dv/model BUILD=$(abspath $(BUILD))/model test)
 
 # Reset from X, in the simulator with every register left at X
 $(STATUS)/reset-x:

@@ -19,6 +19,12 @@ this model, from the testbench's own models of the ports and from tshark,
 which decodes every egress capture as an independent check of the
 correctionField and the UDP checksum.
 
+The model has a self-test of its own in ``dv/model``, which ``make test`` runs
+first (run ``model``). It checks the model against hand-worked cases of the
+time-bus wrap, rounding, saturation, checksum rules, runts, field offsets,
+parsing and modes, and checks random frames against a checksum written
+separately from the model's and against the incremental rule.
+
 The top-level testbench drives the four stream ports, the time bus and the APB
 port. Its MAC receiver, store-and-forward fabric, MAC transmitter and APB
 models check every beat at the ports, including the latency of every beat, the
