@@ -140,6 +140,7 @@ logic [64:0] fi_sum_v;
 fi_job       fi_plans[$];
 fi_job       fi_active[$];
 int unsigned fi_admitted;
+bit          fi_running;
 bit          fi_stop;
 int          fi_write[FP_COUNT][FP_LAYOUTS];
 tb_rng       fi_rng;       // injection cycles, drawn by the monitor
@@ -620,10 +621,11 @@ task automatic fi_step(input fi_job job);
   end
 endtask
 
-task automatic fi_monitor();
+// Runs from fi_start until the falling edge after fi_end. It stays a module
+// process, because Verilator rejects force on a DUT register from a class.
+always @(negedge clk) begin
   fi_job keep[$];
-  while (!fi_stop) begin
-    @(negedge clk);
+  if (fi_running) begin
     if (u_mac_tx.frames_admitted != fi_admitted) begin
       fi_admitted = u_mac_tx.frames_admitted;
       fi_admit(u_mac_tx.taking);
@@ -634,646 +636,649 @@ task automatic fi_monitor();
       if (!fi_active[i].finished) keep.push_back(fi_active[i]);
     end
     fi_active = keep;
+    if (fi_stop) fi_running = 1'b0;
   end
-endtask
-
-// +FAULT_TRACE lists the upsets of frames that the scoreboard checks and lifts
-// the limit on error messages
-task automatic fi_start();
-  if ($test$plusargs("FAULT_TRACE")) max_messages = 100000;
-  fi_rng      = new(rng.next64(), 11);
-  fi_cfg_rng  = new(rng.next64(), 12);
-  fi_stop     = 1'b0;
-  fi_admitted = u_mac_tx.frames_admitted;
-  fork
-    fi_monitor();
-  join_none
-endtask
-
-task automatic fi_end();
-  tb_check(fi_plans.size() == 0, $sformatf("fault: %0d planned frames never admitted", fi_plans.size()));
-  tb_check(fi_active.size() == 0,
-           $sformatf("fault: %0d frames still followed at the end", fi_active.size()));
-  fi_stop = 1'b1;
-  @(posedge clk);
-endtask
+end
 
 // ============================================================================
-// Stimulus
+// Tests
 // ============================================================================
-task automatic fi_offer(input fi_job job, input longint unsigned back);
-  fi_plans.push_back(job);
-  u_fabric.push(fabric_frame(job.frame, back));
-endtask
+class tb_tests_fault extends tb_stim;
 
-// Residence in range, well inside 2^36 with the largest latency used
-function automatic longint unsigned fi_back_in_range();
-  return (rng.next64() >> 24) % (9 * ONE_MS / 10);
-endfunction
+  task run(input string name, output bit found);
+    found = 1'b1;
+    case (name)
+      "fault_results":  test_fault_results();
+      "fault_rr0":      test_fault_rr0();
+      "fault_range":    test_fault_range();
+      "fault_missrate": test_fault_missrate();
+      default:          found = 1'b0;
+    endcase
+  endtask
 
-// Frame corrected in the mode
-function automatic tb_frame fi_corrected_frame(input int mode);
-  return build_ptp_random(rng, (mode == 2) ? 0 : event_msg(), random_corr() >> 4);
-endfunction
+  // +FAULT_TRACE lists the upsets of frames that the scoreboard checks and lifts
+  // the limit on error messages
+  task fi_start();
+    if ($test$plusargs("FAULT_TRACE")) max_messages = 100000;
+    fi_rng      = new(rng.next64(), 11);
+    fi_cfg_rng  = new(rng.next64(), 12);
+    fi_stop     = 1'b0;
+    fi_admitted = u_mac_tx.frames_admitted;
+    fi_running  = 1'b1;
+  endtask
 
-// Frame of a stream, corrected or not in the mode
-function automatic tb_frame fi_frame(input int mode, output bit corrected);
-  int pick;
-  pick      = rng.range(0, 99);
-  corrected = pick < 75;
-  if (corrected) return fi_corrected_frame(mode);
-  if (pick < 82 && mode == 2) return build_ptp_random(rng, rng.range(1, 3), random_corr() >> 4);
-  if (pick < 90) return build_ptp_random(rng, general_msg(), random_corr() >> 4);
-  return build_data(rng, rng.chance(50) ? 60 : rng.range(14, 200));
-endfunction
+  task fi_end();
+    tb_check(fi_plans.size() == 0, $sformatf("fault: %0d planned frames never admitted", fi_plans.size()));
+    tb_check(fi_active.size() == 0,
+             $sformatf("fault: %0d frames still followed at the end", fi_active.size()));
+    fi_stop = 1'b1;
+    @(posedge clk);
+  endtask
 
-function automatic logic [31:0] fi_rate_ratio();
-  case (fi_cfg_rng.below(4))
-    0:       return 32'(fi_cfg_rng.range(-1000, 1000));
-    1:       return 32'(fi_cfg_rng.range(-4_000_000, 4_000_000));
-    default: return fi_cfg_rng.next32();
-  endcase
-endfunction
+  // ==========================================================================
+  // Stimulus
+  // ==========================================================================
+  task fi_offer(input fi_job job, input longint unsigned back);
+    fi_plans.push_back(job);
+    u_fabric.push(fabric_frame(job.frame, back));
+  endtask
 
-function automatic fi_job fi_upset_job(input tb_frame f, input int point);
-  fi_job job;
-  job             = new(f);
-  job.point       = point;
-  job.bit_index   = rng.below(FP_WIDTH[point]);
-  job.check_value = 1'b1;
-  job.own_check   = 1'b1;
-  return job;
-endfunction
+  // Residence in range, well inside 2^36 with the largest latency used
+  function longint unsigned fi_back_in_range();
+    return (rng.next64() >> 24) % (9 * ONE_MS / 10);
+  endfunction
 
-task automatic fi_read_counters(output logic [31:0] values[NUM_COUNTERS]);
-  for (int i = 0; i < NUM_COUNTERS; i++) apb.read(REG_COUNTER_BASE + 12'(4 * i), values[i]);
-endtask
+  // Frame corrected in the mode
+  function tb_frame fi_corrected_frame(input int mode);
+    return build_ptp_random(rng, (mode == 2) ? 0 : event_msg(), random_corr() >> 4);
+  endfunction
 
-// The monitor sets finished on the falling edge, so it is read on the rising
-// edge to keep both simulators in step
-task automatic fi_wait_finished(input fi_job job);
-  @(posedge clk);
-  while (!job.finished) @(posedge clk);
-endtask
+  // Frame of a stream, corrected or not in the mode
+  function tb_frame fi_frame(input int mode, output bit corrected);
+    int pick;
+    pick      = rng.range(0, 99);
+    corrected = pick < 75;
+    if (corrected) return fi_corrected_frame(mode);
+    if (pick < 82 && mode == 2) return build_ptp_random(rng, rng.range(1, 3), random_corr() >> 4);
+    if (pick < 90) return build_ptp_random(rng, general_msg(), random_corr() >> 4);
+    return build_data(rng, rng.chance(50) ? 60 : rng.range(14, 200));
+  endfunction
 
-// ============================================================================
-// Frames sent alone, counters read after each
-// ============================================================================
-function automatic void fi_check_alone(input fi_job job, input logic [31:0] prev[NUM_COUNTERS],
-                                       input logic [31:0] now[NUM_COUNTERS]);
-  int unsigned diff[NUM_COUNTERS];
-  int unsigned lo;
-  int unsigned hi;
-  logic [3:0]  moved;
-  int          index;
-  int          offset;
-  string       seen;
-  string       problem;
-  seen  = "";
-  moved = 4'd0;
-  for (int i = 0; i < NUM_COUNTERS; i++) begin
-    diff[i] = now[i] - prev[i];
-    if (diff[i] != 0) seen = {seen, $sformatf(" %s +%0d", COUNTER_NAMES[i], diff[i])};
-  end
-  for (int c = 0; c < FP_CHECKS; c++) moved[c] = diff[FP_CHECK_CNT[c]] != 0;
+  function logic [31:0] fi_rate_ratio();
+    case (fi_cfg_rng.below(4))
+      0:       return 32'(fi_cfg_rng.range(-1000, 1000));
+      1:       return 32'(fi_cfg_rng.range(-4_000_000, 4_000_000));
+      default: return fi_cfg_rng.next32();
+    endcase
+  endfunction
 
-  // the frame is admitted and sent, the rest as judged from its outcome
-  problem = "";
-  for (int i = 0; i < NUM_COUNTERS; i++) begin
-    lo = job.count_lo[i];
-    hi = job.count_hi[i];
-    if (i == CNT_EGR_FRAMES_IN || i == CNT_EGR_FRAMES_OUT) begin
-      lo = 1;
-      hi = 1;
+  function fi_job fi_upset_job(input tb_frame f, input int point);
+    fi_job job;
+    job             = new(f);
+    job.point       = point;
+    job.bit_index   = rng.below(FP_WIDTH[point]);
+    job.check_value = 1'b1;
+    job.own_check   = 1'b1;
+    return job;
+  endfunction
+
+  task fi_read_counters(output logic [31:0] values[NUM_COUNTERS]);
+    for (int i = 0; i < NUM_COUNTERS; i++) apb.read(REG_COUNTER_BASE + 12'(4 * i), values[i]);
+  endtask
+
+  // The monitor sets finished on the falling edge, so it is read on the rising
+  // edge to keep both simulators in step
+  task fi_wait_finished(input fi_job job);
+    @(posedge clk);
+    while (!job.finished) @(posedge clk);
+  endtask
+
+  // ==========================================================================
+  // Frames sent alone, counters read after each
+  // ==========================================================================
+  function void fi_check_alone(input fi_job job, input logic [31:0] prev[NUM_COUNTERS],
+                                  input logic [31:0] now[NUM_COUNTERS]);
+    int unsigned diff[NUM_COUNTERS];
+    int unsigned lo;
+    int unsigned hi;
+    logic [3:0]  moved;
+    int          index;
+    int          offset;
+    string       seen;
+    string       problem;
+    seen  = "";
+    moved = 4'd0;
+    for (int i = 0; i < NUM_COUNTERS; i++) begin
+      diff[i] = now[i] - prev[i];
+      if (diff[i] != 0) seen = {seen, $sformatf(" %s +%0d", COUNTER_NAMES[i], diff[i])};
     end
-    if (diff[i] < lo || diff[i] > hi) begin
-      problem = {problem, (lo == hi) ? $sformatf(", %s +%0d", COUNTER_NAMES[i], lo)
-                                     : $sformatf(", %s +%0d to +%0d", COUNTER_NAMES[i], lo, hi)};
+    for (int c = 0; c < FP_CHECKS; c++) moved[c] = diff[FP_CHECK_CNT[c]] != 0;
+
+    // the frame is admitted and sent, the rest as judged from its outcome
+    problem = "";
+    for (int i = 0; i < NUM_COUNTERS; i++) begin
+      lo = job.count_lo[i];
+      hi = job.count_hi[i];
+      if (i == CNT_EGR_FRAMES_IN || i == CNT_EGR_FRAMES_OUT) begin
+        lo = 1;
+        hi = 1;
+      end
+      if (diff[i] < lo || diff[i] > hi) begin
+        problem = {problem, (lo == hi) ? $sformatf(", %s +%0d", COUNTER_NAMES[i], lo)
+                                       : $sformatf(", %s +%0d to +%0d", COUNTER_NAMES[i], lo, hi)};
+      end
     end
-  end
-  if (job.count_one != 4'd0 && (moved & job.count_one) == 4'd0) begin
-    problem = {problem, ", one of the residue counters of its check points"};
-  end
-  tb_check(problem == "",
-           $sformatf("fault: %s, %s, counters moved:%s, expected%s", fi_describe(job),
-                     fi_state(job.stomped), fi_or_none(seen),
-                     problem.substr(1, problem.len() - 1)));
-
-  index  = {27'd0, job.stomped, moved};
-  offset = int'(job.at - job.admit);
-  if (fi_attr[job.point][index] == 0) begin
-    fi_attr_first[job.point][index] = offset;
-    fi_attr_last[job.point][index]  = offset;
-  end
-  if (offset < fi_attr_first[job.point][index]) fi_attr_first[job.point][index] = offset;
-  if (offset > fi_attr_last[job.point][index]) fi_attr_last[job.point][index] = offset;
-  fi_attr[job.point][index]++;
-endfunction
-
-task automatic fi_send_alone(input fi_job job, inout logic [31:0] prev[NUM_COUNTERS]);
-  logic [31:0] now[NUM_COUNTERS];
-  job.isolated = 1'b1;
-  fi_offer(job, fi_back_in_range());
-  fi_wait_finished(job);
-  wait_idle(20);
-  fi_read_counters(now);
-  fi_check_alone(job, prev, now);
-  prev = now;
-endtask
-
-// A fifth of the upsets of the held delta come after its window, when the
-// frame may leave as without them, and a fifth in its last cycle
-task automatic fi_alone(input int mode, input int point, input int upsets, input bit rr_zero);
-  fi_job       job;
-  logic [31:0] prev[NUM_COUNTERS];
-  apb.write(REG_CTRL, 32'(mode));
-  apb.write(REG_LATENCY, rng.next32() & 32'h000F_FFFF);
-  if (rr_zero) apb.write(REG_RATE_RATIO, 32'd0);
-  apb.write(REG_COUNTER_CTRL, 32'd1);
-  fi_read_counters(prev);
-  for (int k = 0; k < upsets; k++) begin
-    if (!rr_zero) apb.write(REG_RATE_RATIO, fi_rate_ratio());
-    job = fi_upset_job(fi_corrected_frame(mode), point);
-    if (FP_HELD[point] && rng.chance(20)) begin
-      job.after       = 1'b1;
-      job.check_value = 1'b0;
-    end else if (FP_HELD[point] && rng.chance(25)) begin
-      job.fixed_offset = job.beats + EGR_LAT - 2;
+    if (job.count_one != 4'd0 && (moved & job.count_one) == 4'd0) begin
+      problem = {problem, ", one of the residue counters of its check points"};
     end
-    fi_send_alone(job, prev);
-  end
-  apb.write(REG_COUNTER_CTRL, 32'd1);
-endtask
+    tb_check(problem == "",
+             $sformatf("fault: %s, %s, counters moved:%s, expected%s", fi_describe(job),
+                       fi_state(job.stomped), fi_or_none(seen),
+                       problem.substr(1, problem.len() - 1)));
 
-// Residence bits 36 to 39 of corrected frames in range flipped in every cycle
-// of the residence window, the first of them the cycle of the range decision
-task automatic fi_alone_range_bits(input int mode, input bit rr_zero);
-  fi_job       job;
-  logic [31:0] prev[NUM_COUNTERS];
-  apb.write(REG_CTRL, 32'(mode));
-  apb.write(REG_LATENCY, rng.next32() & 32'h000F_FFFF);
-  if (rr_zero) apb.write(REG_RATE_RATIO, 32'd0);
-  apb.write(REG_COUNTER_CTRL, 32'd1);
-  fi_read_counters(prev);
-  for (int k = FP_RANGE_LO; k <= FP_RANGE_HI; k++) begin
-    for (int delay = 0; delay < KT_DELTA_CYCLE; delay++) begin
-      job              = fi_upset_job(fi_corrected_frame(mode), FP_RESIDENCE);
-      job.bit_index    = k;
-      job.fixed_offset = fi_write[FP_RESIDENCE][job.layout] + delay;
-      if (job.fixed_offset >= KT_DELTA_CYCLE) continue;
+    index  = {27'd0, job.stomped, moved};
+    offset = int'(job.at - job.admit);
+    if (fi_attr[job.point][index] == 0) begin
+      fi_attr_first[job.point][index] = offset;
+      fi_attr_last[job.point][index]  = offset;
+    end
+    if (offset < fi_attr_first[job.point][index]) fi_attr_first[job.point][index] = offset;
+    if (offset > fi_attr_last[job.point][index]) fi_attr_last[job.point][index] = offset;
+    fi_attr[job.point][index]++;
+  endfunction
+
+  task fi_send_alone(input fi_job job, inout logic [31:0] prev[NUM_COUNTERS]);
+    logic [31:0] now[NUM_COUNTERS];
+    job.isolated = 1'b1;
+    fi_offer(job, fi_back_in_range());
+    fi_wait_finished(job);
+    wait_idle(20);
+    fi_read_counters(now);
+    fi_check_alone(job, prev, now);
+    prev = now;
+  endtask
+
+  // A fifth of the upsets of the held delta come after its window, when the
+  // frame may leave as without them, and a fifth in its last cycle
+  task fi_alone(input int mode, input int point, input int upsets, input bit rr_zero);
+    fi_job       job;
+    logic [31:0] prev[NUM_COUNTERS];
+    apb.write(REG_CTRL, 32'(mode));
+    apb.write(REG_LATENCY, rng.next32() & 32'h000F_FFFF);
+    if (rr_zero) apb.write(REG_RATE_RATIO, 32'd0);
+    apb.write(REG_COUNTER_CTRL, 32'd1);
+    fi_read_counters(prev);
+    for (int k = 0; k < upsets; k++) begin
       if (!rr_zero) apb.write(REG_RATE_RATIO, fi_rate_ratio());
+      job = fi_upset_job(fi_corrected_frame(mode), point);
+      if (FP_HELD[point] && rng.chance(20)) begin
+        job.after       = 1'b1;
+        job.check_value = 1'b0;
+      end else if (FP_HELD[point] && rng.chance(25)) begin
+        job.fixed_offset = job.beats + EGR_LAT - 2;
+      end
       fi_send_alone(job, prev);
     end
-  end
-  apb.write(REG_COUNTER_CTRL, 32'd1);
-endtask
+    apb.write(REG_COUNTER_CTRL, 32'd1);
+  endtask
 
-// ============================================================================
-// Frames streamed back to back, with upsets of one register on most corrected
-// frames and the rate ratio rewritten under traffic
-// ============================================================================
-task automatic fi_stream(input int mode, input int point, input int upsets, input bit rr_writes);
-  fi_job       job;
-  tb_frame     f;
-  bit          corrected;
-  bit          done;
-  int          planned;
-  int          start;
-  int          frames;
-  logic [31:0] res_before[NUM_COUNTERS];
-  logic [31:0] res_after[NUM_COUNTERS];
-  string       moved;
-  apb.write(REG_COUNTER_CTRL, 32'd1);
-  fi_read_counters(res_before);
-  apb.write(REG_CTRL, 32'(mode));
-  apb.write(REG_LATENCY, rng.next32() & 32'h000F_FFFF);
-  start   = u_mac_tx.frames_admitted;
-  planned = 0;
-  frames  = 0;
-  while (planned < upsets) begin
-    f = fi_frame(mode, corrected);
-    if (corrected && rng.chance(70)) begin
-      job = fi_upset_job(f, point);
-      planned++;
-    end else begin
-      job = new(f);
-    end
-    f.idle_before = rng.chance(80) ? 0 : rng.range(1, 3);
-    fi_offer(job, fi_back_in_range());
-    frames++;
-  end
-  done = 1'b0;
-  fork
-    begin
-      while (rr_writes && !done) begin
-        apb.write(REG_RATE_RATIO, fi_rate_ratio());
-        repeat (fi_cfg_rng.range(0, 30)) @(posedge clk);
+  // Residence bits 36 to 39 of corrected frames in range flipped in every cycle
+  // of the residence window, the first of them the cycle of the range decision
+  task fi_alone_range_bits(input int mode, input bit rr_zero);
+    fi_job       job;
+    logic [31:0] prev[NUM_COUNTERS];
+    apb.write(REG_CTRL, 32'(mode));
+    apb.write(REG_LATENCY, rng.next32() & 32'h000F_FFFF);
+    if (rr_zero) apb.write(REG_RATE_RATIO, 32'd0);
+    apb.write(REG_COUNTER_CTRL, 32'd1);
+    fi_read_counters(prev);
+    for (int k = FP_RANGE_LO; k <= FP_RANGE_HI; k++) begin
+      for (int delay = 0; delay < KT_DELTA_CYCLE; delay++) begin
+        job              = fi_upset_job(fi_corrected_frame(mode), FP_RESIDENCE);
+        job.bit_index    = k;
+        job.fixed_offset = fi_write[FP_RESIDENCE][job.layout] + delay;
+        if (job.fixed_offset >= KT_DELTA_CYCLE) continue;
+        if (!rr_zero) apb.write(REG_RATE_RATIO, fi_rate_ratio());
+        fi_send_alone(job, prev);
       end
     end
-    begin
-      wait_admitted(start + frames);
-      done = 1'b1;
-    end
-  join
-  wait_idle();
-  fi_read_counters(res_after);
-  moved = "";
-  foreach (FP_CHECK_CNT[c]) begin
-    moved = {moved, $sformatf(" %s +%0d", COUNTER_NAMES[FP_CHECK_CNT[c]],
-                              res_after[FP_CHECK_CNT[c]] - res_before[FP_CHECK_CNT[c]])};
-  end
-  $display("%s: mode %0d, %0d frames streamed, %0d upsets of %s:%s", test_name, mode, frames,
-           planned, FP_NAME[point], moved);
-  apb.check_counters();
-endtask
+    apb.write(REG_COUNTER_CTRL, 32'd1);
+  endtask
 
-// ============================================================================
-// Calibration: the cycle after admission from which each register holds the
-// frame's value, for every encapsulation
-// ============================================================================
-task automatic fi_calibrate();
-  fi_job     jobs[$];
-  fi_job     job;
-  ptp_spec_t s;
-  tb_frame   f;
-  int        first;
-  int        held;
-  string     line;
-  apb.write(REG_CTRL, 32'd2);
-  apb.write(REG_LATENCY, rng.next32() & 32'h000F_FFFF);
-  for (int layout = 0; layout < FP_LAYOUTS; layout++) begin
-    for (int rep = 0; rep < 3; rep++) begin
-      apb.write(REG_RATE_RATIO, rng.next32());
-      s           = ptp_default(layout / 3, layout % 3, 0);
-      s.qinq_mask = rng.range(0, 3);
-      s.corr      = rng.next64() >> 2;
-      if (rep == 1) s.corr = -s.corr;
-      f              = build_ptp(rng, s);
-      f.link_delay   = 40'((rng.next64() >> 24) % (100 * ONE_US));
-      f.asym         = rng.next32();
-      f.sideband_set = 1'b1;
-      job            = new(f);
-      job.calibrate  = 1'b1;
-      jobs.push_back(job);
+  // ==========================================================================
+  // Frames streamed back to back, with upsets of one register on most corrected
+  // frames and the rate ratio rewritten under traffic
+  // ==========================================================================
+  task fi_stream(input int mode, input int point, input int upsets, input bit rr_writes);
+    fi_job       job;
+    tb_frame     f;
+    bit          corrected;
+    bit          done;
+    int          planned;
+    int          start;
+    int          frames;
+    logic [31:0] res_before[NUM_COUNTERS];
+    logic [31:0] res_after[NUM_COUNTERS];
+    string       moved;
+    apb.write(REG_COUNTER_CTRL, 32'd1);
+    fi_read_counters(res_before);
+    apb.write(REG_CTRL, 32'(mode));
+    apb.write(REG_LATENCY, rng.next32() & 32'h000F_FFFF);
+    start   = u_mac_tx.frames_admitted;
+    planned = 0;
+    frames  = 0;
+    while (planned < upsets) begin
+      f = fi_frame(mode, corrected);
+      if (corrected && rng.chance(70)) begin
+        job = fi_upset_job(f, point);
+        planned++;
+      end else begin
+        job = new(f);
+      end
+      f.idle_before = rng.chance(80) ? 0 : rng.range(1, 3);
       fi_offer(job, fi_back_in_range());
-      fi_wait_finished(job);
-      wait_idle(12);
-    end
-  end
-
-  // the latest first write over the frames, so that every part is written
-  foreach (fi_write[p, layout]) fi_write[p][layout] = -1;
-  foreach (jobs[i]) begin
-    for (int p = 0; p < FP_COUNT; p++) begin
-      first = jobs[i].first_seen[p];
-      if (first < 0) begin
-        tb_error($sformatf("fault: %s never held the value of the frame admitted in cycle %0d",
-                           FP_NAME[p], jobs[i].admit));
-      end else if (first > fi_write[p][jobs[i].layout]) begin
-        fi_write[p][jobs[i].layout] = first;
-      end
-    end
-  end
-  $display("%s: cycles after admission in which each register holds the frame's value, by layout:",
-           test_name);
-  for (int p = 0; p < FP_COUNT; p++) begin
-    line = "";
-    for (int layout = 0; layout < FP_LAYOUTS; layout++) begin
-      held = 99;
-      foreach (jobs[i]) begin
-        if (jobs[i].layout == layout && jobs[i].held_until[p] < held) held = jobs[i].held_until[p];
-      end
-      line = {line, $sformatf(" %0d..%0d", fi_write[p][layout], held)};
-    end
-    $display("  %s%s", FP_NAME[p], line);
-  end
-  apb.write(REG_RATE_RATIO, 32'd0);
-endtask
-
-// ============================================================================
-// Reports
-// ============================================================================
-task automatic fi_report(input int point);
-  string line;
-  string checks;
-  if (fi_upsets[point] == 0) return;
-  $display("%s: %s: %0d upsets, %0d stomped, %0d not stomped and left as without the upset, %s",
-           test_name, FP_NAME[point], fi_upsets[point], fi_stomped[point], fi_harmless[point],
-           $sformatf("%0d not stomped and changed", fi_corrupt[point]));
-  line = "";
-  for (int k = 0; k < FP_OFFSETS; k++) begin
-    if (fi_at[point][k] == 0) continue;
-    line = {line, $sformatf(" +%0d %0d/%0d", k, fi_stomped_at[point][k], fi_at[point][k])};
-  end
-  $display("%s: %s: stomped of upsets by cycle after admission:%s", test_name, FP_NAME[point], line);
-  if (fi_moved_out[point] != 0 || fi_moved_in[point] != 0) begin
-    $display("%s: %s: range decision moved out of range %0d times, into range %0d times", test_name,
-             FP_NAME[point], fi_moved_out[point], fi_moved_in[point]);
-  end
-  if (fi_after[point] != 0) begin
-    $display("%s: %s: %0d upsets in the 4 cycles after the window", test_name, FP_NAME[point],
-             fi_after[point]);
-  end
-  for (int index = 0; index < 32; index++) begin
-    if (fi_attr[point][index] == 0) continue;
-    checks = "";
-    for (int c = 0; c < FP_CHECKS; c++) begin
-      if (index[c]) checks = {checks, " ", COUNTER_NAMES[FP_CHECK_CNT[c]]};
-    end
-    $display("%s: %s: sent alone, %s, counted by%s: %0d frames, upset at +%0d..+%0d", test_name,
-             FP_NAME[point], fi_state(index[4]), fi_or_none(checks),
-             fi_attr[point][index], fi_attr_first[point][index], fi_attr_last[point][index]);
-  end
-endtask
-
-task automatic fi_check_egress_latency();
-  tb_check(u_mac_tx.latency_seen.size() == 1 && u_mac_tx.latency_seen.exists(EGR_LAT),
-           $sformatf("egress latency not a single value of %0d cycles", EGR_LAT));
-endtask
-
-// ============================================================================
-// fault_results: upsets of the residence, product, scaled term, delta and sum
-// ============================================================================
-task automatic test_fault_results();
-  int e2e_points[5] = '{FP_RESIDENCE, FP_PRODUCT, FP_SCALED, FP_DELTA_E2E, FP_SUM};
-  int p2p_points[5] = '{FP_RESIDENCE, FP_PRODUCT, FP_SCALED, FP_DELTA_SYNC, FP_SUM};
-  set_watchdog(500000);
-  fi_start();
-  fi_calibrate();
-  foreach (e2e_points[i]) fi_alone(1, e2e_points[i], (e2e_points[i] == FP_DELTA_E2E) ? 60 : 30, 1'b0);
-  foreach (p2p_points[i]) fi_alone(2, p2p_points[i], (p2p_points[i] == FP_DELTA_SYNC) ? 60 : 30, 1'b0);
-  fi_alone_range_bits(1, 1'b0);
-  fi_alone_range_bits(2, 1'b0);
-  for (int round = 0; round < 4; round++) begin
-    foreach (e2e_points[i]) fi_stream(1, e2e_points[i], (e2e_points[i] == FP_DELTA_E2E) ? 80 : 40, 1'b1);
-    foreach (p2p_points[i]) fi_stream(2, p2p_points[i], (p2p_points[i] == FP_DELTA_SYNC) ? 80 : 40, 1'b1);
-  end
-  fi_end();
-  foreach (e2e_points[i]) fi_report(e2e_points[i]);
-  fi_report(FP_DELTA_SYNC);
-  for (int p = 0; p < FP_COUNT; p++) begin
-    if (p == FP_OP_RES || p == FP_OP_RR) continue;
-    tb_check(fi_upsets[p] >= 300, $sformatf("fault: only %0d upsets of %s", fi_upsets[p], FP_NAME[p]));
-    tb_check(fi_stomped[p] != 0, $sformatf("fault: no upset of %s was stomped", FP_NAME[p]));
-  end
-  tb_check(fi_moved_out[FP_RESIDENCE] >= 8,
-           $sformatf("fault: only %0d range decisions moved out of range by an upset",
-                     fi_moved_out[FP_RESIDENCE]));
-  tb_check(fi_after[FP_DELTA_E2E] != 0 && fi_after[FP_DELTA_SYNC] != 0,
-           "fault: no upset of the held delta after its window");
-  fi_check_egress_latency();
-endtask
-
-// ============================================================================
-// fault_rr0: upsets of the residence with a rate ratio of zero
-// ============================================================================
-task automatic test_fault_rr0();
-  set_watchdog(300000);
-  fi_start();
-  fi_calibrate();
-  fi_alone(1, FP_RESIDENCE, 60, 1'b1);
-  fi_alone(2, FP_RESIDENCE, 60, 1'b1);
-  fi_alone_range_bits(1, 1'b1);
-  fi_alone_range_bits(2, 1'b1);
-  apb.write(REG_RATE_RATIO, 32'd0);
-  for (int round = 0; round < 2; round++) begin
-    fi_stream(1, FP_RESIDENCE, 60, 1'b0);
-    fi_stream(2, FP_RESIDENCE, 60, 1'b0);
-  end
-  fi_end();
-  fi_report(FP_RESIDENCE);
-  tb_check(fi_upsets[FP_RESIDENCE] >= 300,
-           $sformatf("fault: only %0d upsets of the residence", fi_upsets[FP_RESIDENCE]));
-  tb_check(fi_stomped[FP_RESIDENCE] != 0, "fault: no upset of the residence was stomped");
-  tb_check(fi_moved_out[FP_RESIDENCE] >= 8,
-           $sformatf("fault: only %0d range decisions moved out of range by an upset",
-                     fi_moved_out[FP_RESIDENCE]));
-  fi_check_egress_latency();
-endtask
-
-// ============================================================================
-// fault_range: residences out of range, without and with upsets
-// ============================================================================
-// Residence 2 ms or more in the past, or a timestamp at least 1 us ahead
-function automatic longint unsigned fi_back_out_of_range();
-  if (rng.chance(50)) return 2 * ONE_MS + (rng.next64() >> 24) % ONE_MS;
-  return 64'd0 - ONE_US - (rng.next64() >> 24) % ONE_MS;
-endfunction
-
-task automatic fi_range_phase(input int mode, input int frames, input int upset_percent,
-                              inout int corrected_out, inout int upsets[FP_COUNT]);
-  int      points[6] = '{FP_RESIDENCE, FP_PRODUCT, FP_SCALED, FP_DELTA_E2E, FP_DELTA_SYNC, FP_SUM};
-  fi_job   job;
-  tb_frame f;
-  bit      corrected;
-  bit      done;
-  int      start;
-  apb.write(REG_COUNTER_CTRL, 32'd1);
-  apb.write(REG_CTRL, 32'(mode));
-  apb.write(REG_LATENCY, rng.next32() & 32'h000F_FFFF);
-  start = u_mac_tx.frames_admitted;
-  for (int i = 0; i < frames; i++) begin
-    f   = fi_frame(mode, corrected);
-    job = new(f);
-    if (rng.chance(20)) begin
-      fi_offer(job, fi_back_in_range());
-      continue;
-    end
-    if (corrected) corrected_out++;
-    if (rng.chance(upset_percent)) begin
-      job.point       = points[rng.below(6)];
-      job.bit_index   = (job.point == FP_RESIDENCE && rng.chance(50)) ?
-                        rng.range(FP_RANGE_LO, FP_RANGE_HI) : rng.below(FP_WIDTH[job.point]);
-      job.check_value = job.point == FP_RESIDENCE;
-      job.own_check   = 1'b1;
-      upsets[job.point]++;
-    end
-    fi_offer(job, fi_back_out_of_range());
-  end
-  done = 1'b0;
-  fork
-    begin
-      while (!done) begin
-        apb.write(REG_RATE_RATIO, fi_rate_ratio() | 32'd1);
-        repeat (fi_cfg_rng.range(0, 30)) @(posedge clk);
-      end
-    end
-    begin
-      wait_admitted(start + frames);
-      done = 1'b1;
-    end
-  join
-  wait_idle();
-  apb.check_counters();
-endtask
-
-// Residences of 2^k to 2^k + 2^35 for k = 36 to 39, each with bit k of the
-// residence register flipped at every cycle of its window. Flipped in the
-// cycle of the range decision, the residence reads as one in range.
-task automatic fi_range_low_bits(input int mode, inout int corrected_out, inout int upsets[FP_COUNT]);
-  fi_job job;
-  bit    done;
-  int    start;
-  int    frames;
-  apb.write(REG_COUNTER_CTRL, 32'd1);
-  apb.write(REG_CTRL, 32'(mode));
-  apb.write(REG_LATENCY, 32'd0);
-  start  = u_mac_tx.frames_admitted;
-  frames = 0;
-  for (int k = 36; k < 40; k++) begin
-    for (int offset = fi_write[FP_RESIDENCE][0]; offset < KT_DELTA_CYCLE; offset++) begin
-      job              = new(build_ptp(rng, ptp_default(ENC_L2, 0, 0)));
-      job.point        = FP_RESIDENCE;
-      job.bit_index    = k;
-      job.fixed_offset = offset;
-      job.check_value  = 1'b1;
-      job.own_check    = 1'b1;
-      fi_offer(job, (64'd1 << k) + 64'd1024 * ONE_NS + (rng.next64() >> 29));
-      upsets[FP_RESIDENCE]++;
-      corrected_out++;
       frames++;
     end
-  end
-  done = 1'b0;
-  fork
-    begin
-      while (!done) begin
-        apb.write(REG_RATE_RATIO, fi_rate_ratio() | 32'd1);
-        repeat (fi_cfg_rng.range(0, 30)) @(posedge clk);
+    done = 1'b0;
+    fork
+      begin
+        while (rr_writes && !done) begin
+          apb.write(REG_RATE_RATIO, fi_rate_ratio());
+          repeat (fi_cfg_rng.range(0, 30)) @(posedge clk);
+        end
+      end
+      begin
+        wait_admitted(start + frames);
+        done = 1'b1;
+      end
+    join
+    wait_idle();
+    fi_read_counters(res_after);
+    moved = "";
+    foreach (FP_CHECK_CNT[c]) begin
+      moved = {moved, $sformatf(" %s +%0d", COUNTER_NAMES[FP_CHECK_CNT[c]],
+                                res_after[FP_CHECK_CNT[c]] - res_before[FP_CHECK_CNT[c]])};
+    end
+    $display("%s: mode %0d, %0d frames streamed, %0d upsets of %s:%s", test_name, mode, frames,
+             planned, FP_NAME[point], moved);
+    apb.check_counters();
+  endtask
+
+  // ==========================================================================
+  // Calibration: the cycle after admission from which each register holds the
+  // frame's value, for every encapsulation
+  // ==========================================================================
+  task fi_calibrate();
+    fi_job     jobs[$];
+    fi_job     job;
+    ptp_spec_t s;
+    tb_frame   f;
+    int        first;
+    int        held;
+    string     line;
+    apb.write(REG_CTRL, 32'd2);
+    apb.write(REG_LATENCY, rng.next32() & 32'h000F_FFFF);
+    for (int layout = 0; layout < FP_LAYOUTS; layout++) begin
+      for (int rep = 0; rep < 3; rep++) begin
+        apb.write(REG_RATE_RATIO, rng.next32());
+        s           = ptp_default(layout / 3, layout % 3, 0);
+        s.qinq_mask = rng.range(0, 3);
+        s.corr      = rng.next64() >> 2;
+        if (rep == 1) s.corr = -s.corr;
+        f              = build_ptp(rng, s);
+        f.link_delay   = 40'((rng.next64() >> 24) % (100 * ONE_US));
+        f.asym         = rng.next32();
+        f.sideband_set = 1'b1;
+        job            = new(f);
+        job.calibrate  = 1'b1;
+        jobs.push_back(job);
+        fi_offer(job, fi_back_in_range());
+        fi_wait_finished(job);
+        wait_idle(12);
       end
     end
-    begin
-      wait_admitted(start + frames);
-      done = 1'b1;
+
+    // the latest first write over the frames, so that every part is written
+    foreach (fi_write[p, layout]) fi_write[p][layout] = -1;
+    foreach (jobs[i]) begin
+      for (int p = 0; p < FP_COUNT; p++) begin
+        first = jobs[i].first_seen[p];
+        if (first < 0) begin
+          tb_error($sformatf("fault: %s never held the value of the frame admitted in cycle %0d",
+                             FP_NAME[p], jobs[i].admit));
+        end else if (first > fi_write[p][jobs[i].layout]) begin
+          fi_write[p][jobs[i].layout] = first;
+        end
+      end
     end
-  join
-  wait_idle();
-  apb.check_counters();
-endtask
-
-task automatic test_fault_range();
-  int    upsets[FP_COUNT];
-  int    corrected_out;
-  int    range_before;
-  int    stomped_before;
-  int    range_seen;
-  int    stomped_seen;
-  string line;
-  set_watchdog(200000);
-  fi_start();
-  fi_calibrate();
-  foreach (upsets[p]) upsets[p] = 0;
-
-  // without upsets
-  range_before   = sb.frames_range;
-  stomped_before = sb.frames_stomped;
-  corrected_out  = 0;
-  fi_range_phase(1, 200, 0, corrected_out, upsets);
-  fi_range_phase(2, 200, 0, corrected_out, upsets);
-  $display("%s: without upsets, %0d corrected frames out of range", test_name, corrected_out);
-  tb_check(sb.frames_range - range_before == corrected_out,
-           $sformatf("fault: %0d corrected frames out of range seen, %0d sent",
-                     sb.frames_range - range_before, corrected_out));
-  tb_check(sb.frames_stomped - stomped_before == corrected_out,
-           $sformatf("fault: %0d frames stomped, %0d corrected frames out of range sent",
-                     sb.frames_stomped - stomped_before, corrected_out));
-
-  // with an upset on most frames out of range, those frames checked here
-  range_before   = sb.frames_range + fi_frames_range;
-  stomped_before = sb.frames_stomped + fi_frames_stomped;
-  corrected_out  = 0;
-  fi_range_phase(1, 300, 60, corrected_out, upsets);
-  fi_range_phase(2, 300, 60, corrected_out, upsets);
-  fi_range_low_bits(1, corrected_out, upsets);
-  fi_range_low_bits(2, corrected_out, upsets);
-  fi_end();
-  line = "";
-  foreach (upsets[p]) begin
-    if (upsets[p] != 0) line = {line, $sformatf(" %s %0d", FP_NAME[p], upsets[p])};
-  end
-  $display("%s: with upsets, %0d corrected frames out of range, upsets:%s", test_name,
-           corrected_out, line);
-  for (int p = 0; p < FP_COUNT; p++) fi_report(p);
-  range_seen   = sb.frames_range + fi_frames_range - range_before;
-  stomped_seen = sb.frames_stomped + fi_frames_stomped - stomped_before;
-  tb_check(range_seen == corrected_out,
-           $sformatf("fault: %0d corrected frames out of range seen, %0d sent", range_seen,
-                     corrected_out));
-  tb_check(stomped_seen == corrected_out,
-           $sformatf("fault: %0d frames stomped, %0d corrected frames out of range sent",
-                     stomped_seen, corrected_out));
-  tb_check(fi_moved_in[FP_RESIDENCE] >= 8,
-           $sformatf("fault: only %0d range decisions moved into range by an upset",
-                     fi_moved_in[FP_RESIDENCE]));
-  fi_check_egress_latency();
-endtask
-
-// ============================================================================
-// fault_missrate: operand upsets escape when the other operand is 0 mod 651
-// ============================================================================
-task automatic test_fault_missrate();
-  localparam int PER_OPERAND = 16000;
-  localparam int BLOCK       = 4000;
-  fi_job       job;
-  ptp_spec_t   s;
-  logic [31:0] rate_ratio;
-  int          start;
-  int          point;
-  int          escapes;
-  real         rate;
-  set_watchdog(64'(PER_OPERAND) * 2 * 16 + 100000);
-  fi_start();
-  fi_calibrate();
-  configure(1, rng.next32() & 32'h000F_FFFF, 32'd0);
-  start = u_mac_tx.frames_admitted;
-  for (int i = 0; i < 2 * PER_OPERAND; i++) begin
-    // the rate ratio of a frame is written once the frame ahead is admitted
-    wait_admitted(start + i);
-    if (i % BLOCK == 0 && i != 0) begin
-      wait_idle();
-      apb.check_counters();
+    $display("%s: cycles after admission in which each register holds the frame's value, by layout:",
+             test_name);
+    for (int p = 0; p < FP_COUNT; p++) begin
+      line = "";
+      for (int layout = 0; layout < FP_LAYOUTS; layout++) begin
+        held = 99;
+        foreach (jobs[i]) begin
+          if (jobs[i].layout == layout && jobs[i].held_until[p] < held) held = jobs[i].held_until[p];
+        end
+        line = {line, $sformatf(" %0d..%0d", fi_write[p][layout], held)};
+      end
+      $display("  %s%s", FP_NAME[p], line);
     end
-    point      = (i % 2 == 0) ? FP_OP_RES : FP_OP_RR;
-    rate_ratio = rng.next32();
-    apb.write(REG_RATE_RATIO, rate_ratio);
-    s              = ptp_default(ENC_L2, 0, 0);
-    s.corr         = random_corr() >> 8;
-    job            = fi_upset_job(build_ptp(rng, s), point);
-    job.rate_ratio = rate_ratio;
-    fi_offer(job, rng.next64() & 64'h7_FFFF_FFFF);
-  end
-  wait_idle();
-  apb.check_counters();
-  fi_end();
-  fi_report(FP_OP_RES);
-  fi_report(FP_OP_RR);
-  for (int p = FP_OP_RES; p <= FP_OP_RR; p++) begin
-    escapes = fi_upsets[p] - fi_stomped[p];
-    rate    = real'(escapes) / real'(fi_upsets[p]);
-    $display("%s: %s: %0d escapes in %0d upsets, rate %0.6f (1/%0.1f), %s", test_name,
-             FP_NAME[p], escapes, fi_upsets[p], rate, (escapes == 0) ? 0.0 : 1.0 / rate,
-             $sformatf("other operand 0 mod %0d in %0d, bounds 1/%0d to 1/%0.1f", FP_MOD,
-                       fi_escapes_expected[p], 2 * FP_MOD, FP_MOD / 2.0));
-    tb_check(fi_upsets[p] >= 14000, $sformatf("fault: only %0d upsets of %s", fi_upsets[p], FP_NAME[p]));
-    tb_check(rate >= 1.0 / (2.0 * FP_MOD) && rate <= 2.0 / FP_MOD,
-             $sformatf("fault: escape rate of %s outside 1/%0d to 1/%0.1f", FP_NAME[p], 2 * FP_MOD,
-                       FP_MOD / 2.0));
-    tb_check(fi_wrong_outcome[p] == 0,
-             $sformatf("fault: %0d upsets of %s disagree with the other operand mod %0d",
-                       fi_wrong_outcome[p], FP_NAME[p], FP_MOD));
-  end
-endtask
+    apb.write(REG_RATE_RATIO, 32'd0);
+  endtask
 
-// ============================================================================
-// Dispatch
-// ============================================================================
-task automatic run_fault_test(input string name, output bit found);
-  found = 1'b1;
-  case (name)
-    "fault_results":  test_fault_results();
-    "fault_rr0":      test_fault_rr0();
-    "fault_range":    test_fault_range();
-    "fault_missrate": test_fault_missrate();
-    default:          found = 1'b0;
-  endcase
-endtask
+  // ==========================================================================
+  // Reports
+  // ==========================================================================
+  task fi_report(input int point);
+    string line;
+    string checks;
+    if (fi_upsets[point] == 0) return;
+    $display("%s: %s: %0d upsets, %0d stomped, %0d not stomped and left as without the upset, %s",
+             test_name, FP_NAME[point], fi_upsets[point], fi_stomped[point], fi_harmless[point],
+             $sformatf("%0d not stomped and changed", fi_corrupt[point]));
+    line = "";
+    for (int k = 0; k < FP_OFFSETS; k++) begin
+      if (fi_at[point][k] == 0) continue;
+      line = {line, $sformatf(" +%0d %0d/%0d", k, fi_stomped_at[point][k], fi_at[point][k])};
+    end
+    $display("%s: %s: stomped of upsets by cycle after admission:%s", test_name, FP_NAME[point], line);
+    if (fi_moved_out[point] != 0 || fi_moved_in[point] != 0) begin
+      $display("%s: %s: range decision moved out of range %0d times, into range %0d times", test_name,
+               FP_NAME[point], fi_moved_out[point], fi_moved_in[point]);
+    end
+    if (fi_after[point] != 0) begin
+      $display("%s: %s: %0d upsets in the 4 cycles after the window", test_name, FP_NAME[point],
+               fi_after[point]);
+    end
+    for (int index = 0; index < 32; index++) begin
+      if (fi_attr[point][index] == 0) continue;
+      checks = "";
+      for (int c = 0; c < FP_CHECKS; c++) begin
+        if (index[c]) checks = {checks, " ", COUNTER_NAMES[FP_CHECK_CNT[c]]};
+      end
+      $display("%s: %s: sent alone, %s, counted by%s: %0d frames, upset at +%0d..+%0d", test_name,
+               FP_NAME[point], fi_state(index[4]), fi_or_none(checks),
+               fi_attr[point][index], fi_attr_first[point][index], fi_attr_last[point][index]);
+    end
+  endtask
+
+  task fi_check_egress_latency();
+    tb_check(u_mac_tx.latency_seen.size() == 1 && u_mac_tx.latency_seen.exists(EGR_LAT),
+             $sformatf("egress latency not a single value of %0d cycles", EGR_LAT));
+  endtask
+
+  // ==========================================================================
+  // fault_results: upsets of the residence, product, scaled term, delta and sum
+  // ==========================================================================
+  task test_fault_results();
+    int e2e_points[5] = '{FP_RESIDENCE, FP_PRODUCT, FP_SCALED, FP_DELTA_E2E, FP_SUM};
+    int p2p_points[5] = '{FP_RESIDENCE, FP_PRODUCT, FP_SCALED, FP_DELTA_SYNC, FP_SUM};
+    set_watchdog(500000);
+    fi_start();
+    fi_calibrate();
+    foreach (e2e_points[i]) fi_alone(1, e2e_points[i], (e2e_points[i] == FP_DELTA_E2E) ? 60 : 30, 1'b0);
+    foreach (p2p_points[i]) fi_alone(2, p2p_points[i], (p2p_points[i] == FP_DELTA_SYNC) ? 60 : 30, 1'b0);
+    fi_alone_range_bits(1, 1'b0);
+    fi_alone_range_bits(2, 1'b0);
+    for (int round = 0; round < 4; round++) begin
+      foreach (e2e_points[i]) fi_stream(1, e2e_points[i], (e2e_points[i] == FP_DELTA_E2E) ? 80 : 40, 1'b1);
+      foreach (p2p_points[i]) fi_stream(2, p2p_points[i], (p2p_points[i] == FP_DELTA_SYNC) ? 80 : 40, 1'b1);
+    end
+    fi_end();
+    foreach (e2e_points[i]) fi_report(e2e_points[i]);
+    fi_report(FP_DELTA_SYNC);
+    for (int p = 0; p < FP_COUNT; p++) begin
+      if (p == FP_OP_RES || p == FP_OP_RR) continue;
+      tb_check(fi_upsets[p] >= 300, $sformatf("fault: only %0d upsets of %s", fi_upsets[p], FP_NAME[p]));
+      tb_check(fi_stomped[p] != 0, $sformatf("fault: no upset of %s was stomped", FP_NAME[p]));
+    end
+    tb_check(fi_moved_out[FP_RESIDENCE] >= 8,
+             $sformatf("fault: only %0d range decisions moved out of range by an upset",
+                       fi_moved_out[FP_RESIDENCE]));
+    tb_check(fi_after[FP_DELTA_E2E] != 0 && fi_after[FP_DELTA_SYNC] != 0,
+             "fault: no upset of the held delta after its window");
+    fi_check_egress_latency();
+  endtask
+
+  // ==========================================================================
+  // fault_rr0: upsets of the residence with a rate ratio of zero
+  // ==========================================================================
+  task test_fault_rr0();
+    set_watchdog(300000);
+    fi_start();
+    fi_calibrate();
+    fi_alone(1, FP_RESIDENCE, 60, 1'b1);
+    fi_alone(2, FP_RESIDENCE, 60, 1'b1);
+    fi_alone_range_bits(1, 1'b1);
+    fi_alone_range_bits(2, 1'b1);
+    apb.write(REG_RATE_RATIO, 32'd0);
+    for (int round = 0; round < 2; round++) begin
+      fi_stream(1, FP_RESIDENCE, 60, 1'b0);
+      fi_stream(2, FP_RESIDENCE, 60, 1'b0);
+    end
+    fi_end();
+    fi_report(FP_RESIDENCE);
+    tb_check(fi_upsets[FP_RESIDENCE] >= 300,
+             $sformatf("fault: only %0d upsets of the residence", fi_upsets[FP_RESIDENCE]));
+    tb_check(fi_stomped[FP_RESIDENCE] != 0, "fault: no upset of the residence was stomped");
+    tb_check(fi_moved_out[FP_RESIDENCE] >= 8,
+             $sformatf("fault: only %0d range decisions moved out of range by an upset",
+                       fi_moved_out[FP_RESIDENCE]));
+    fi_check_egress_latency();
+  endtask
+
+  // ==========================================================================
+  // fault_range: residences out of range, without and with upsets
+  // ==========================================================================
+  // Residence 2 ms or more in the past, or a timestamp at least 1 us ahead
+  function longint unsigned fi_back_out_of_range();
+    if (rng.chance(50)) return 2 * ONE_MS + (rng.next64() >> 24) % ONE_MS;
+    return 64'd0 - ONE_US - (rng.next64() >> 24) % ONE_MS;
+  endfunction
+
+  task fi_range_phase(input int mode, input int frames, input int upset_percent,
+                         inout int corrected_out, inout int upsets[FP_COUNT]);
+    int      points[6] = '{FP_RESIDENCE, FP_PRODUCT, FP_SCALED, FP_DELTA_E2E, FP_DELTA_SYNC, FP_SUM};
+    fi_job   job;
+    tb_frame f;
+    bit      corrected;
+    bit      done;
+    int      start;
+    apb.write(REG_COUNTER_CTRL, 32'd1);
+    apb.write(REG_CTRL, 32'(mode));
+    apb.write(REG_LATENCY, rng.next32() & 32'h000F_FFFF);
+    start = u_mac_tx.frames_admitted;
+    for (int i = 0; i < frames; i++) begin
+      f   = fi_frame(mode, corrected);
+      job = new(f);
+      if (rng.chance(20)) begin
+        fi_offer(job, fi_back_in_range());
+        continue;
+      end
+      if (corrected) corrected_out++;
+      if (rng.chance(upset_percent)) begin
+        job.point       = points[rng.below(6)];
+        job.bit_index   = (job.point == FP_RESIDENCE && rng.chance(50)) ?
+                          rng.range(FP_RANGE_LO, FP_RANGE_HI) : rng.below(FP_WIDTH[job.point]);
+        job.check_value = job.point == FP_RESIDENCE;
+        job.own_check   = 1'b1;
+        upsets[job.point]++;
+      end
+      fi_offer(job, fi_back_out_of_range());
+    end
+    done = 1'b0;
+    fork
+      begin
+        while (!done) begin
+          apb.write(REG_RATE_RATIO, fi_rate_ratio() | 32'd1);
+          repeat (fi_cfg_rng.range(0, 30)) @(posedge clk);
+        end
+      end
+      begin
+        wait_admitted(start + frames);
+        done = 1'b1;
+      end
+    join
+    wait_idle();
+    apb.check_counters();
+  endtask
+
+  // Residences of 2^k to 2^k + 2^35 for k = 36 to 39, each with bit k of the
+  // residence register flipped at every cycle of its window. Flipped in the
+  // cycle of the range decision, the residence reads as one in range.
+  task fi_range_low_bits(input int mode, inout int corrected_out, inout int upsets[FP_COUNT]);
+    fi_job job;
+    bit    done;
+    int    start;
+    int    frames;
+    apb.write(REG_COUNTER_CTRL, 32'd1);
+    apb.write(REG_CTRL, 32'(mode));
+    apb.write(REG_LATENCY, 32'd0);
+    start  = u_mac_tx.frames_admitted;
+    frames = 0;
+    for (int k = 36; k < 40; k++) begin
+      for (int offset = fi_write[FP_RESIDENCE][0]; offset < KT_DELTA_CYCLE; offset++) begin
+        job              = new(build_ptp(rng, ptp_default(ENC_L2, 0, 0)));
+        job.point        = FP_RESIDENCE;
+        job.bit_index    = k;
+        job.fixed_offset = offset;
+        job.check_value  = 1'b1;
+        job.own_check    = 1'b1;
+        fi_offer(job, (64'd1 << k) + 64'd1024 * ONE_NS + (rng.next64() >> 29));
+        upsets[FP_RESIDENCE]++;
+        corrected_out++;
+        frames++;
+      end
+    end
+    done = 1'b0;
+    fork
+      begin
+        while (!done) begin
+          apb.write(REG_RATE_RATIO, fi_rate_ratio() | 32'd1);
+          repeat (fi_cfg_rng.range(0, 30)) @(posedge clk);
+        end
+      end
+      begin
+        wait_admitted(start + frames);
+        done = 1'b1;
+      end
+    join
+    wait_idle();
+    apb.check_counters();
+  endtask
+
+  task test_fault_range();
+    int    upsets[FP_COUNT];
+    int    corrected_out;
+    int    range_before;
+    int    stomped_before;
+    int    range_seen;
+    int    stomped_seen;
+    string line;
+    set_watchdog(200000);
+    fi_start();
+    fi_calibrate();
+    foreach (upsets[p]) upsets[p] = 0;
+
+    // without upsets
+    range_before   = sb.frames_range;
+    stomped_before = sb.frames_stomped;
+    corrected_out  = 0;
+    fi_range_phase(1, 200, 0, corrected_out, upsets);
+    fi_range_phase(2, 200, 0, corrected_out, upsets);
+    $display("%s: without upsets, %0d corrected frames out of range", test_name, corrected_out);
+    tb_check(sb.frames_range - range_before == corrected_out,
+             $sformatf("fault: %0d corrected frames out of range seen, %0d sent",
+                       sb.frames_range - range_before, corrected_out));
+    tb_check(sb.frames_stomped - stomped_before == corrected_out,
+             $sformatf("fault: %0d frames stomped, %0d corrected frames out of range sent",
+                       sb.frames_stomped - stomped_before, corrected_out));
+
+    // with an upset on most frames out of range, those frames checked here
+    range_before   = sb.frames_range + fi_frames_range;
+    stomped_before = sb.frames_stomped + fi_frames_stomped;
+    corrected_out  = 0;
+    fi_range_phase(1, 300, 60, corrected_out, upsets);
+    fi_range_phase(2, 300, 60, corrected_out, upsets);
+    fi_range_low_bits(1, corrected_out, upsets);
+    fi_range_low_bits(2, corrected_out, upsets);
+    fi_end();
+    line = "";
+    foreach (upsets[p]) begin
+      if (upsets[p] != 0) line = {line, $sformatf(" %s %0d", FP_NAME[p], upsets[p])};
+    end
+    $display("%s: with upsets, %0d corrected frames out of range, upsets:%s", test_name,
+             corrected_out, line);
+    for (int p = 0; p < FP_COUNT; p++) fi_report(p);
+    range_seen   = sb.frames_range + fi_frames_range - range_before;
+    stomped_seen = sb.frames_stomped + fi_frames_stomped - stomped_before;
+    tb_check(range_seen == corrected_out,
+             $sformatf("fault: %0d corrected frames out of range seen, %0d sent", range_seen,
+                       corrected_out));
+    tb_check(stomped_seen == corrected_out,
+             $sformatf("fault: %0d frames stomped, %0d corrected frames out of range sent",
+                       stomped_seen, corrected_out));
+    tb_check(fi_moved_in[FP_RESIDENCE] >= 8,
+             $sformatf("fault: only %0d range decisions moved into range by an upset",
+                       fi_moved_in[FP_RESIDENCE]));
+    fi_check_egress_latency();
+  endtask
+
+  // ==========================================================================
+  // fault_missrate: operand upsets escape when the other operand is 0 mod 651
+  // ==========================================================================
+  task test_fault_missrate();
+    localparam int PER_OPERAND = 16000;
+    localparam int BLOCK       = 4000;
+    fi_job       job;
+    ptp_spec_t   s;
+    logic [31:0] rate_ratio;
+    int          start;
+    int          point;
+    int          escapes;
+    real         rate;
+    set_watchdog(64'(PER_OPERAND) * 2 * 16 + 100000);
+    fi_start();
+    fi_calibrate();
+    configure(1, rng.next32() & 32'h000F_FFFF, 32'd0);
+    start = u_mac_tx.frames_admitted;
+    for (int i = 0; i < 2 * PER_OPERAND; i++) begin
+      // the rate ratio of a frame is written once the frame ahead is admitted
+      wait_admitted(start + i);
+      if (i % BLOCK == 0 && i != 0) begin
+        wait_idle();
+        apb.check_counters();
+      end
+      point      = (i % 2 == 0) ? FP_OP_RES : FP_OP_RR;
+      rate_ratio = rng.next32();
+      apb.write(REG_RATE_RATIO, rate_ratio);
+      s              = ptp_default(ENC_L2, 0, 0);
+      s.corr         = random_corr() >> 8;
+      job            = fi_upset_job(build_ptp(rng, s), point);
+      job.rate_ratio = rate_ratio;
+      fi_offer(job, rng.next64() & 64'h7_FFFF_FFFF);
+    end
+    wait_idle();
+    apb.check_counters();
+    fi_end();
+    fi_report(FP_OP_RES);
+    fi_report(FP_OP_RR);
+    for (int p = FP_OP_RES; p <= FP_OP_RR; p++) begin
+      escapes = fi_upsets[p] - fi_stomped[p];
+      rate    = real'(escapes) / real'(fi_upsets[p]);
+      $display("%s: %s: %0d escapes in %0d upsets, rate %0.6f (1/%0.1f), %s", test_name,
+               FP_NAME[p], escapes, fi_upsets[p], rate, (escapes == 0) ? 0.0 : 1.0 / rate,
+               $sformatf("other operand 0 mod %0d in %0d, bounds 1/%0d to 1/%0.1f", FP_MOD,
+                         fi_escapes_expected[p], 2 * FP_MOD, FP_MOD / 2.0));
+      tb_check(fi_upsets[p] >= 14000, $sformatf("fault: only %0d upsets of %s", fi_upsets[p], FP_NAME[p]));
+      tb_check(rate >= 1.0 / (2.0 * FP_MOD) && rate <= 2.0 / FP_MOD,
+               $sformatf("fault: escape rate of %s outside 1/%0d to 1/%0.1f", FP_NAME[p], 2 * FP_MOD,
+                         FP_MOD / 2.0));
+      tb_check(fi_wrong_outcome[p] == 0,
+               $sformatf("fault: %0d upsets of %s disagree with the other operand mod %0d",
+                         fi_wrong_outcome[p], FP_NAME[p], FP_MOD));
+    end
+  endtask
+
+endclass

@@ -209,7 +209,32 @@ module tb_top;
 
   `include "tb_tests.svh"
   `include "tb_tests_error.svh"
+  // The fault tests force registers inside the block, which a netlist lacks
+`ifndef KT_GATE_LEVEL
   `include "tb_tests_fault.svh"
+`endif
+
+  task automatic run_test(input string name);
+    tb_tests       main_tests;
+    tb_tests_error error_tests;
+`ifndef KT_GATE_LEVEL
+    tb_tests_fault fault_tests;
+`endif
+    bit            found;
+    main_tests = new();
+    main_tests.run(name, found);
+    if (!found) begin
+      error_tests = new();
+      error_tests.run(name, found);
+    end
+`ifndef KT_GATE_LEVEL
+    if (!found) begin
+      fault_tests = new();
+      fault_tests.run(name, found);
+    end
+`endif
+    if (!found) tb_error($sformatf("unknown test %s", name));
+  endtask
 
   always @(posedge clk) begin
     if (watchdog_limit != 0 && tb_cycle >= watchdog_limit && !finished) begin
