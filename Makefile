@@ -50,13 +50,6 @@ OUT          := $(abspath $(BUILD))/out
 VLT_DIR      := $(BUILD)/verilator
 VLT_BIN      := $(VLT_DIR)/$(TB_TOP)
 VLT_FLAGS    := --binary --assert --timing --x-assign unique --x-initial unique
-# The tests are inlined into one coroutine of several megabytes of C++, which
-# takes over a quarter of an hour to compile with optimization, so the model is
-# compiled without it.
-VLT_CFLAGS   := -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
-# Tests that run in the simulator only, because unoptimized Verilator code
-# takes over three minutes for them. They are listed in the test summary.
-VLT_SKIP     := fault_missrate
 
 # Each "name seed" line of the test list becomes the test id name-seed. Lines
 # that break the format are left out here and fail the test-list check.
@@ -69,8 +62,7 @@ test_seed     = $(lastword $(subst -, ,$(1)))
 test_args     = +TEST=$(call test_name,$(1)) +SEED=$(call test_seed,$(1)) +OUT_DIR=$(OUT)/$(2)/$(1)
 
 PREFLIGHT    := tools test-list unit-list
-RUNS         := $(UNITS:%=unit-%) $(TESTS:%=sim-%) \
-                $(filter-out $(addprefix verilator-,$(addsuffix -%,$(VLT_SKIP))),$(TESTS:%=verilator-%)) \
+RUNS         := $(UNITS:%=unit-%) $(TESTS:%=sim-%) $(TESTS:%=verilator-%) \
                 $(if $(wildcard $(PCAP_CHECK)),pcaps)
 
 # ============================================================================
@@ -139,7 +131,6 @@ test:
 	  esac;                                                                                \
 	done;                                                                                  \
 	[ $$known -eq 0 ] || echo "$$known known issues failed as listed in $(KNOWN_ISSUES)";  \
-	for name in $(VLT_SKIP); do echo "skip  verilator-$$name: simulator only (unoptimized Verilator code too slow)"; done; \
 	echo "test: $$passed passed, $$failed failed";                                         \
 	[ $$failed -eq 0 ]
 
@@ -182,7 +173,7 @@ $(STATUS)/verilator-%: $(VLT_BIN)
 .PHONY: $(VLT_BIN)
 $(VLT_BIN):
 	@rm -f $@
-	@verilator $(VLT_FLAGS) $(VLT_CFLAGS) -j $(JOBS) -F $(TB_LIST) --top-module $(TB_TOP) \
+	@verilator $(VLT_FLAGS) -j $(JOBS) -F $(TB_LIST) --top-module $(TB_TOP) \
 	  --Mdir $(VLT_DIR) -o $(TB_TOP) > $(LOGS)/verilator-build.log 2>&1 \
 	  || { echo "Verilator build failed, see $(LOGS)/verilator-build.log"; exit 1; }
 
@@ -289,12 +280,11 @@ mutants-check:
 # all runs onto the RTL sources and fails under the target, on a cover point
 # never hit and on a waiver that removes nothing.
 COV_DIR      := $(abspath $(BUILD))/coverage
-COV_FLAGS    := $(VLT_FLAGS) $(VLT_CFLAGS) --coverage-line --coverage-user
+COV_FLAGS    := $(VLT_FLAGS) --coverage-line --coverage-user
 COV_SCRIPT   := dv/scripts/coverage.py
 COV_WAIVERS  := dv/coverage_waivers.txt
 COV_MIN      := 90
-COV_RUNS     := $(filter-out $(addprefix cov-test-,$(addsuffix -%,$(VLT_SKIP))),$(TESTS:%=cov-test-%)) \
-                $(UNITS:%=cov-unit-%)
+COV_RUNS     := $(TESTS:%=cov-test-%) $(UNITS:%=cov-unit-%)
 COV_BIN      := $(COV_DIR)/top/tb
 
 # These testbenches force registers to plant residue and counter faults, which
