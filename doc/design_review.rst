@@ -79,7 +79,7 @@ runs and passes in the current tree.
      - medium
      - The miss-rate test draws the rate ratio and ingress time afresh for
        every frame and injects at least 14,000 upsets per operand.
-     - ``make test``: ``fault_missrate`` (simulator only)
+     - ``make test``: ``fault_missrate``
      - passes
    * - DR-8
      - A frame cut by reset could be joined to the next one behind a good

@@ -29,6 +29,11 @@ multiplier, the correction adder with its residue check and the parser have
 unit testbenches, and so do the other units where a unit test was the simplest
 way to reach a corner.
 
+The top-level tests and their stimulus helpers are methods of classes declared
+in ``tb_top``. Verilator compiles each method as a function of its own, so the
+top-level model is built with Verilator's default C++ optimization. The fault
+monitor, which forces register bits, stays a process of the module.
+
 2 Simulation tests
 ==================
 
@@ -302,28 +307,28 @@ falls between the register's write for a corrected frame and its last read,
 and the test checks that the frame is stomped and counted at a check point,
 and that no frame without an upset is stomped or counted.
 
-The miss rate on the multiplier inputs is measured by ``fault_missrate``,
-which runs in the simulator only (Verilator's unoptimized build takes over
-three minutes for it). It injects 16,000 upsets into each operand register,
-with the rate ratio and the ingress time drawn afresh for every frame, and
-checks that every escape is a case where the other operand is 0 modulo 651
-and that the escape rate lies within a factor of two of 1/651.
+The miss rate on the multiplier inputs is measured by ``fault_missrate``. It
+injects 16,000 upsets into each operand register, with the rate ratio and the
+ingress time drawn afresh for every frame, and checks that every escape is a
+case where the other operand is 0 modulo 651 and that the escape rate lies
+within a factor of two of 1/651. The simulator and Verilator draw the same
+stimulus for a seed and report the same escape counts.
 
 6 Coverage
 ==========
 
 ``make coverage`` builds the top-level testbench and every unit testbench in
-Verilator with line and user coverage, runs every test of the test list except
-the simulator-only miss-rate test, and folds the points of all passing runs
-onto the RTL sources with ``dv/scripts/coverage.py``. In Verilator 5.052 a line
-point is a statement block and a branch point is one arm of an if or case, and
-``assign`` statements carry no point. Expression, toggle and state coverage are
-not measured. The target is 90 % of line points and of branch points, and every
-``KT_COVER`` point of the RTL must be hit. The waivers, each with its reason,
-are in ``dv/coverage_waivers.txt``: the testbench-only tracker code of the
-assertions, and case items that end in ``return`` inside a function, which
-Verilator never counts.
+Verilator with line and user coverage, runs every test of the test list, and
+folds the points of all passing runs onto the RTL sources with
+``dv/scripts/coverage.py``. In Verilator 5.052 a line point is a statement
+block and a branch point is one arm of an if or case, and ``assign`` statements
+carry no point. Expression, toggle and state coverage are not measured. The
+target is 90 % of line points and of branch points, and every ``KT_COVER``
+point of the RTL must be hit. The waivers, each with its reason, are in
+``dv/coverage_waivers.txt``: the testbench-only tracker code of the assertions,
+and case items that end in ``return`` inside a function, which Verilator never
+counts.
 
-The last run gave 187 of 188 line points (99.5 %), 254 of 254 branch points
+The last run gave 187 of 188 line points (99.5 %), 252 of 252 branch points
 and all 37 cover points. The missed line point is the empty default item of
 the parser's header walk, which no frame can reach.
