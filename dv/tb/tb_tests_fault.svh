@@ -641,6 +641,28 @@ always @(negedge clk) begin
 end
 
 // ============================================================================
+// Frames admitted back to back
+// ============================================================================
+// Upset of a pair, in the delta of the first frame or of the second
+localparam int PAIR_RANDOM = 0;   // first frame, any cycle of its window
+localparam int PAIR_FIRST  = 1;   // first frame, first cycle of its delta
+localparam int PAIR_LAST   = 2;   // first frame, the cycle in which the second delta loads
+localparam int PAIR_SECOND = 3;   // second frame, first cycle of its delta
+localparam int PAIR_KINDS  = 4;
+
+localparam string PAIR_NAME[PAIR_KINDS] = '{
+  "first frame, random cycle", "first frame, first cycle", "first frame, last cycle",
+  "second frame, first cycle"
+};
+
+int unsigned pair_upsets[PAIR_KINDS];
+int unsigned pair_stomped[PAIR_KINDS];
+int unsigned pair_at[FP_OFFSETS];
+int unsigned pair_stomped_at[FP_OFFSETS];
+int unsigned pair_corr_at[FP_OFFSETS];
+int unsigned pair_after_sum;
+
+// ============================================================================
 // Tests
 // ============================================================================
 class tb_tests_fault extends tb_stim;
@@ -648,11 +670,12 @@ class tb_tests_fault extends tb_stim;
   task run(input string name, output bit found);
     found = 1'b1;
     case (name)
-      "fault_results":  test_fault_results();
-      "fault_rr0":      test_fault_rr0();
-      "fault_range":    test_fault_range();
-      "fault_missrate": test_fault_missrate();
-      default:          found = 1'b0;
+      "fault_results":      test_fault_results();
+      "fault_rr0":          test_fault_rr0();
+      "fault_range":        test_fault_range();
+      "fault_missrate":     test_fault_missrate();
+      "fault_back_to_back": test_fault_back_to_back();
+      default:              found = 1'b0;
     endcase
   endtask
 
@@ -1279,6 +1302,225 @@ class tb_tests_fault extends tb_stim;
                $sformatf("fault: %0d upsets of %s disagree with the other operand mod %0d",
                          fi_wrong_outcome[p], FP_NAME[p], FP_MOD));
     end
+  endtask
+
+  // ==========================================================================
+  // fault_back_to_back: held delta upsets with the next frame admitted at once
+  // ==========================================================================
+  // Corrected frame of the mode. A third of the longer ones end with their
+  // correctionField, so that the correction beat is the last beat.
+  function tb_frame pair_frame(input int mode);
+    tb_frame   f;
+    tb_parse_t ps;
+    f  = fi_corrected_frame(mode);
+    ps = tb_parse(f.data);
+    if (ps.p + 16 >= 64 && rng.chance(33)) begin
+      while (f.len() > ps.p + 16) void'(f.data.pop_back());
+    end
+    return f;
+  endfunction
+
+  function bit saturated_in_model(input fi_job job);
+    byte unsigned exp[$];
+    int           flags;
+    model_egress(job.rec.data, job.rec.departure, job.rec.ts, job.rec.link_delay, job.rec.asym,
+                 job.rec.mode, job.rec.latency, job.rec.rate_ratio, exp, flags);
+    return (flags & FLAG_SATURATED) != 0;
+  endfunction
+
+  // Two corrected frames from an idle port. The second is admitted in the
+  // cycle after the first one's last beat, because the credit left by the
+  // first frame is at most PACE_OVERHEAD plus the bytes missing from its last
+  // beat, which stays below 8 for overheads of 0 to 7.
+  task send_pair(input int mode, input int point, input int kind, inout logic [31:0] prev[NUM_COUNTERS]);
+    fi_job       first;
+    fi_job       second;
+    fi_job       upset;
+    fi_job       clean;
+    logic [31:0] now[NUM_COUNTERS];
+    int unsigned diff[NUM_COUNTERS];
+    int unsigned lo[NUM_COUNTERS];
+    int unsigned hi[NUM_COUNTERS];
+    int          window_lo;
+    int          window_hi;
+    int          offset;
+    bit          after_sum;
+    string       problem;
+
+    first           = new(pair_frame(mode));
+    second          = new(pair_frame(mode));
+    first.isolated  = 1'b1;
+    second.isolated = 1'b1;
+    upset           = (kind == PAIR_SECOND) ? second : first;
+    clean           = (kind == PAIR_SECOND) ? first : second;
+    upset.point       = point;
+    upset.bit_index   = rng.below(FP_WIDTH[point]);
+    upset.check_value = 1'b1;
+    upset.own_check   = 1'b1;
+
+    // the first delta is held until the second one loads
+    window_lo = fi_write[point][first.layout];
+    window_hi = first.beats + fi_write[point][second.layout] - 1;
+    case (kind)
+      PAIR_RANDOM: first.fixed_offset = rng.range(window_lo, window_hi);
+      PAIR_FIRST:  first.fixed_offset = window_lo;
+      PAIR_LAST:   first.fixed_offset = window_hi;
+      default:   second.fixed_offset = fi_write[point][second.layout];
+    endcase
+
+    fi_offer(first, fi_back_in_range());
+    fi_offer(second, fi_back_in_range());
+    fi_wait_finished(upset);
+    wait_idle(20);
+    fi_read_counters(now);
+
+    tb_check(second.admit == first.admit + 64'(first.beats),
+             $sformatf("fault: frame of %0d beats admitted in cycle %0d, the next one in cycle %0d (%s)",
+                       first.beats, first.admit, second.admit, "expected straight after its last beat"));
+
+    // counters of the pair
+    offset    = upset.fixed_offset;
+    after_sum = offset >= fi_write[FP_SUM][upset.layout];
+    foreach (lo[i]) begin
+      lo[i] = 0;
+      hi[i] = 0;
+    end
+    lo[CNT_EGR_FRAMES_IN]      = 2;
+    lo[CNT_EGR_FRAMES_OUT]     = 2;
+    lo[CNT_CORRECTED]          = 2;
+    lo[CNT_RES_ERR_DELTA]      = 1;
+    lo[CNT_SATURATED]          = int'(saturated_in_model(clean)) + int'(after_sum && saturated_in_model(upset));
+    foreach (lo[i]) hi[i] = lo[i];
+    hi[CNT_RES_ERR_CORRECTION] = 1;
+    if (!after_sum) hi[CNT_SATURATED]++;
+    problem = "";
+    for (int i = 0; i < NUM_COUNTERS; i++) begin
+      diff[i] = now[i] - prev[i];
+      if (diff[i] < lo[i] || diff[i] > hi[i]) begin
+        problem = {problem, $sformatf(" %s +%0d (expected +%0d to +%0d)", COUNTER_NAMES[i], diff[i],
+                                      lo[i], hi[i])};
+      end
+    end
+    tb_check(problem == "", $sformatf("fault: %s, %s, counters:%s", fi_describe(upset),
+                                      PAIR_NAME[kind], problem));
+    prev = now;
+
+    pair_upsets[kind]++;
+    if (upset.stomped) pair_stomped[kind]++;
+    if (kind != PAIR_SECOND && offset < FP_OFFSETS) begin
+      pair_at[offset]++;
+      if (upset.stomped) pair_stomped_at[offset]++;
+      if (diff[CNT_RES_ERR_CORRECTION] != 0) pair_corr_at[offset]++;
+      if (after_sum) pair_after_sum++;
+    end
+  endtask
+
+  // Every frame corrected and followed without a gap, at an overhead of 0,
+  // with an upset of the held delta in half of them inside the cycles before
+  // the next delta loads
+  task send_stream(input int mode, input int point, input int frames);
+    fi_job       jobs[$];
+    fi_job       job;
+    int          start;
+    int          upsets;
+    int          gaps;
+    logic [31:0] delta_before;
+    logic [31:0] delta_after;
+    apb.write(REG_PACE_OVERHEAD, 32'd0);
+    apb.write(REG_CTRL, 32'(mode));
+    apb.write(REG_LATENCY, rng.next32() & 32'h000F_FFFF);
+    apb.write(REG_RATE_RATIO, fi_rate_ratio());
+    apb.read(REG_COUNTER_BASE + 12'(4 * CNT_RES_ERR_DELTA), delta_before);
+    for (int i = 0; i < frames; i++) begin
+      job = new(pair_frame(mode));
+      jobs.push_back(job);
+    end
+    upsets = 0;
+    for (int i = 0; i < frames; i++) begin
+      job = jobs[i];
+      if (rng.chance(50)) begin
+        job.point        = point;
+        job.bit_index    = rng.below(FP_WIDTH[point]);
+        job.check_value  = 1'b1;
+        job.own_check    = 1'b1;
+        job.fixed_offset = rng.range(fi_write[point][job.layout],
+                                     job.beats + fi_write[point][jobs[(i + 1) % frames].layout] - 1);
+        upsets++;
+      end
+    end
+    start = u_mac_tx.frames_admitted;
+    foreach (jobs[i]) fi_offer(jobs[i], fi_back_in_range());
+    wait_admitted(start + frames);
+    wait_idle();
+    apb.check_counters();
+    apb.read(REG_COUNTER_BASE + 12'(4 * CNT_RES_ERR_DELTA), delta_after);
+    gaps = 0;
+    for (int i = 1; i < frames; i++) begin
+      if (jobs[i].admit != jobs[i-1].admit + 64'(jobs[i-1].beats)) gaps++;
+    end
+    $display("%s: mode %0d, %0d frames streamed without a gap, %0d upsets of %s, %s +%0d", test_name,
+             mode, frames, upsets, FP_NAME[point], COUNTER_NAMES[CNT_RES_ERR_DELTA], delta_after - delta_before);
+    tb_check(gaps == 0, $sformatf("fault: %0d of %0d streamed frames not admitted straight after the one ahead",
+                                  gaps, frames - 1));
+    tb_check(delta_after - delta_before == upsets,
+             $sformatf("fault: %s moved by %0d for %0d upsets of the held delta",
+                       COUNTER_NAMES[CNT_RES_ERR_DELTA], delta_after - delta_before, upsets));
+    apb.write(REG_PACE_OVERHEAD, 32'd24);
+  endtask
+
+  task test_fault_back_to_back();
+    localparam int PAIRS = 120;
+    logic [31:0] prev[NUM_COUNTERS];
+    int          point;
+    int          kind;
+    string       line;
+    set_watchdog(250000);
+    fi_start();
+    fi_calibrate();
+    $display("%s: held delta from admission + %0d, sum from + %0d, untagged L2 frames", test_name,
+             fi_write[FP_DELTA_E2E][0], fi_write[FP_SUM][0]);
+
+    // pairs sent alone, counters read after each
+    for (int mode = 1; mode <= 2; mode++) begin
+      point = (mode == 2) ? FP_DELTA_SYNC : FP_DELTA_E2E;
+      apb.write(REG_CTRL, 32'(mode));
+      apb.write(REG_LATENCY, rng.next32() & 32'h000F_FFFF);
+      apb.write(REG_COUNTER_CTRL, 32'd1);
+      fi_read_counters(prev);
+      for (int k = 0; k < PAIRS; k++) begin
+        kind = (k < PAIRS / 2) ? PAIR_RANDOM : k % PAIR_KINDS;
+        apb.write(REG_PACE_OVERHEAD, 32'(rng.range(0, 7)));
+        apb.write(REG_RATE_RATIO, fi_rate_ratio());
+        send_pair(mode, point, kind, prev);
+      end
+      apb.write(REG_COUNTER_CTRL, 32'd1);
+    end
+
+    // continuous streams, counters checked against the scoreboard
+    for (int round = 0; round < 2; round++) begin
+      send_stream(1, FP_DELTA_E2E, 150);
+      send_stream(2, FP_DELTA_SYNC, 150);
+    end
+    fi_end();
+
+    for (int k = 0; k < PAIR_KINDS; k++) begin
+      $display("%s: pairs, %s: %0d upsets, %0d stomped", test_name, PAIR_NAME[k], pair_upsets[k],
+               pair_stomped[k]);
+      tb_check(pair_upsets[k] >= 20, $sformatf("fault: only %0d pairs of kind %s", pair_upsets[k], PAIR_NAME[k]));
+    end
+    line = "";
+    for (int k = 0; k < FP_OFFSETS; k++) begin
+      if (pair_at[k] == 0) continue;
+      line = {line, $sformatf(" +%0d %0d/%0d/%0d", k, pair_stomped_at[k], pair_corr_at[k], pair_at[k])};
+    end
+    $display("%s: upsets of the first delta by cycle after admission, stomped/correction counted/all:%s",
+             test_name, line);
+    tb_check(pair_after_sum >= 20,
+             $sformatf("fault: only %0d upsets of the first delta after its sum was formed", pair_after_sum));
+    fi_report(FP_DELTA_E2E);
+    fi_report(FP_DELTA_SYNC);
+    apb.write(REG_PACE_OVERHEAD, 32'd24);
+    fi_check_egress_latency();
   endtask
 
 endclass
