@@ -36,15 +36,41 @@ module tb_mac_tx
   // ==========================================================================
   localparam int READY_HIGH   = 0;
   localparam int READY_RANDOM = 1;
+  localparam int READY_WIRE   = 2;
 
   int ready_mode;
   int ready_drop_percent = 5;
   int ready_burst_max    = 20;
   int ready_low_left;
 
+  // Wire model: 8 bytes sent a cycle, every frame padded to 60 bytes and
+  // followed by 24 bytes of preamble, FCS and gap. READY_WIRE holds ready low
+  // while the bytes waiting for the wire reach wire_limit.
+  int wire_limit = 96;
+  int wire_backlog;
+  int wire_backlog_max;
+  int wire_frame_len;
+
   always @(posedge clk) begin
+    if (rst_n !== 1'b1) begin
+      wire_backlog   = 0;
+      wire_frame_len = 0;
+    end else begin
+      wire_backlog = (wire_backlog > 8) ? wire_backlog - 8 : 0;
+      if (mac_tx_tvalid === 1'b1) begin
+        wire_backlog   += popcount8(mac_tx_tkeep);
+        wire_frame_len += popcount8(mac_tx_tkeep);
+        if (mac_tx_tlast === 1'b1) begin
+          wire_backlog   += ((wire_frame_len < 60) ? 60 - wire_frame_len : 0) + 24;
+          wire_frame_len  = 0;
+        end
+      end
+      if (wire_backlog > wire_backlog_max) wire_backlog_max = wire_backlog;
+    end
+
     case (ready_mode)
       READY_HIGH:   mac_tx_ready <= 1'b1;
+      READY_WIRE:   mac_tx_ready <= (wire_backlog < wire_limit);
       default: begin
         if (ready_low_left > 0) begin
           ready_low_left--;

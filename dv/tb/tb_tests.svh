@@ -214,17 +214,18 @@ class tb_tests extends tb_stim;
   task run(input string name, output bit found);
     found = 1'b1;
     case (name)
-      "e2e_smoke":      test_e2e_smoke();
-      "line_rate":      test_line_rate();
-      "latency_encaps": test_latency_encaps();
-      "residence_rr":   test_residence_rr();
-      "p2p":            test_p2p();
-      "corners":        test_corners();
-      "ready_drops":    test_ready_drops();
-      "apb_regs":       test_apb_regs();
-      "reset_mid":      test_reset_mid();
-      "random_mix":     test_random_mix();
-      default:          found = 1'b0;
+      "e2e_smoke":         test_e2e_smoke();
+      "line_rate":         test_line_rate();
+      "latency_encaps":    test_latency_encaps();
+      "residence_rr":      test_residence_rr();
+      "p2p":               test_p2p();
+      "corners":           test_corners();
+      "ready_drops":       test_ready_drops();
+      "apb_regs":          test_apb_regs();
+      "reset_mid":         test_reset_mid();
+      "random_mix":        test_random_mix();
+      "pace_back_to_back": test_pace_back_to_back();
+      default:             found = 1'b0;
     endcase
   endtask
 
@@ -1181,6 +1182,148 @@ class tb_tests extends tb_stim;
              $sformatf("%0d frames sent, %0d checked on the MAC port", frames, sb.frames_checked));
     apb.check_counters();
     check_latency();
+  endtask
+
+  // ==========================================================================
+  // pace_back_to_back: admissions without a gap at overheads below the wire's
+  // ==========================================================================
+  // Minimum-size frames, short frames and event messages of every
+  // encapsulation, some ending with their correctionField or inside it
+  function tb_frame back_to_back_frame();
+    tb_frame   f;
+    ptp_spec_t s;
+    tb_parse_t ps;
+    int        pick;
+    pick = rng.range(0, 99);
+    if (pick < 30) return build_data(rng, 60);
+    if (pick < 36) return build_raw(rng, rng.range(1, 59));
+    if (pick < 41) return build_data(rng, rng.range(61, 130));
+    if (pick < 42) return build_data(rng, rng.range(1000, 1600));
+    s           = ptp_default(rng.range(0, 2), rng.range(0, 2), (pick < 90) ? event_msg() : general_msg());
+    s.qinq_mask = rng.range(0, 3);
+    s.corr      = random_corr();
+    s.pad_to    = rng.chance(20) ? 60 : 0;
+    f           = build_ptp(rng, s);
+    ps          = tb_parse(f.data);
+    case (rng.below(5))
+      0:       while (f.len() > ps.p + 16) void'(f.data.pop_back());
+      1:       while (f.len() > ps.p + rng.range(2, 15)) void'(f.data.pop_back());
+      default: ;
+    endcase
+    return f;
+  endfunction
+
+  task test_pace_back_to_back();
+    localparam int PHASES     = 8;
+    localparam int PER_PHASE  = 700;
+    int            overheads[PHASES] = '{0, 0, 0, 1, 4, 7, 7, 16};
+    int            ready[PHASES]     = '{0, 1, 2, 0, 1, 1, 2, 1};
+    tb_frame       f;
+    int            beats[$];
+    int            wire_bytes[$];
+    int            frames;
+    int            first;
+    int            in_flight;
+    int            back_to_back;
+    longint        span;
+    real           rate;
+    bit            done;
+    int unsigned   spacing[int];
+    string         line;
+    string         ready_text;
+    set_watchdog(400000);
+    open_capture();
+    set_link(40'((rng.next64() >> 24) % (100 * ONE_US)), rng.next32());
+    u_mac_tx.ready_drop_percent = 4;
+    u_mac_tx.ready_burst_max    = 16;
+    u_mac_tx.admit_cycles.delete();
+    u_mac_tx.record_admissions  = 1'b1;
+    frames    = 0;
+    in_flight = 0;
+    done      = 1'b0;
+    fork
+      begin
+        while (!done) begin
+          @(negedge clk);
+          if (u_mac_tx.pending.size() > in_flight) in_flight = u_mac_tx.pending.size();
+        end
+      end
+      begin
+        for (int phase = 0; phase < PHASES; phase++) begin
+          apb.write(REG_PACE_OVERHEAD, 32'(overheads[phase]));
+          configure((phase % 2 == 0) ? 1 : 2, rng.next32() & 32'h000F_FFFF, random_rate_ratio());
+          u_mac_tx.ready_mode = ready[phase];
+          first               = frames;
+
+          // the wire model starts empty, read and written away from the rising edge
+          @(negedge clk);
+          u_mac_tx.wire_backlog     = 0;
+          u_mac_tx.wire_backlog_max = 0;
+          @(posedge clk);
+          for (int i = 0; i < PER_PHASE; i++) begin
+            f = back_to_back_frame();
+            beats.push_back(f.beats());
+            wire_bytes.push_back(((f.len() < 60) ? 60 : f.len()) + 24);
+            u_fabric.push(fabric_frame(f, 64'(rng.range(0, 10000)) * ONE_NS));
+            frames++;
+          end
+          wait_idle();
+          u_mac_tx.ready_mode = u_mac_tx.READY_HIGH;
+          apb.check_counters();
+
+          // spacing of admissions and the rate against the wire
+          tb_check(u_mac_tx.admit_cycles.size() == frames,
+                   $sformatf("%0d frames admitted, %0d sent", u_mac_tx.admit_cycles.size(), frames));
+          if (u_mac_tx.admit_cycles.size() != frames) break;
+          spacing.delete();
+          back_to_back = 0;
+          rate         = 0.0;
+          for (int i = first + 1; i < frames; i++) begin
+            span = longint'(u_mac_tx.admit_cycles[i] - u_mac_tx.admit_cycles[i-1]);
+            spacing[int'(span)]++;
+            if (span == longint'(beats[i-1])) back_to_back++;
+            rate += wire_bytes[i-1];
+          end
+          span = longint'(u_mac_tx.admit_cycles[frames-1] - u_mac_tx.admit_cycles[first]);
+          rate = rate / real'(span);
+          case (ready[phase])
+            u_mac_tx.READY_HIGH:   ready_text = "ready high";
+            u_mac_tx.READY_RANDOM: ready_text = "ready dropped at random";
+            default: ready_text = $sformatf("ready from a wire model, backlog up to %0d bytes",
+                                            u_mac_tx.wire_backlog_max);
+          endcase
+          line       = "";
+          foreach (spacing[gap]) begin
+            if (gap <= 12) line = {line, $sformatf(" %0d (%0d)", gap, spacing[gap])};
+          end
+          $display("%s: overhead %0d, %s: %0d of %0d admissions straight after the last beat, %s",
+                   test_name, overheads[phase], ready_text,
+                   back_to_back, PER_PHASE - 1,
+                   $sformatf("%0.2f wire bytes a cycle, spacing up to 12 cycles:%s", rate, line));
+          if (overheads[phase] < 8) begin
+            tb_check(back_to_back != 0,
+                     $sformatf("overhead %0d: no frame admitted straight after the last beat of the one ahead",
+                               overheads[phase]));
+          end
+          if (overheads[phase] == 0 && ready[phase] == u_mac_tx.READY_HIGH) begin
+            tb_check(rate > 8.0, $sformatf("overhead 0: %0.2f wire bytes a cycle, not above the wire rate of 8",
+                                           rate));
+          end
+        end
+        done = 1'b1;
+      end
+    join
+    u_mac_tx.record_admissions = 1'b0;
+    $display("%s: at most %0d frames between admission and their last beat on the MAC port", test_name,
+             in_flight);
+    $display("%s: %0d frames sent with ready low in their admission cycle", test_name,
+             u_mac_tx.late_ready_frames);
+    tb_check(u_mac_tx.late_ready_frames != 0, "ready never fell in an admission cycle");
+    tb_check(sb.frames_checked == frames,
+             $sformatf("%0d frames sent, %0d checked on the MAC port", frames, sb.frames_checked));
+    apb.write(REG_PACE_OVERHEAD, 32'd24);
+    tb_check(u_mac_tx.latency_seen.size() == 1 && u_mac_tx.latency_seen.exists(EGR_LAT),
+             $sformatf("egress latency not a single value of %0d cycles", EGR_LAT));
   endtask
 
 endclass
