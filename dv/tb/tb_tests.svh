@@ -1188,7 +1188,8 @@ class tb_tests extends tb_stim;
   // pace_back_to_back: admissions without a gap at overheads below the wire's
   // ==========================================================================
   // Minimum-size frames, short frames and event messages of every
-  // encapsulation, some ending with their correctionField or inside it
+  // encapsulation, some ending with their correctionField or inside it. A few
+  // carry a stomp request or a residence out of range.
   function tb_frame back_to_back_frame();
     tb_frame   f;
     ptp_spec_t s;
@@ -1228,6 +1229,7 @@ class tb_tests extends tb_stim;
     longint        span;
     real           rate;
     bit            done;
+    bit            phase_done;
     int unsigned   spacing[int];
     string         line;
     string         ready_text;
@@ -1264,10 +1266,26 @@ class tb_tests extends tb_stim;
             f = back_to_back_frame();
             beats.push_back(f.beats());
             wire_bytes.push_back(((f.len() < 60) ? 60 : f.len()) + 24);
-            u_fabric.push(fabric_frame(f, 64'(rng.range(0, 10000)) * ONE_NS));
+            f.err = rng.chance(2);
+            u_fabric.push(fabric_frame(f, rng.chance(3) ? 2 * ONE_MS : 64'(rng.range(0, 10000)) * ONE_NS));
             frames++;
           end
-          wait_idle();
+
+          // rate ratio and latency rewritten under traffic
+          phase_done = 1'b0;
+          fork
+            begin
+              while (!phase_done) begin
+                if (rng.chance(75)) apb.write(REG_RATE_RATIO, random_rate_ratio());
+                else apb.write(REG_LATENCY, rng.next32() & 32'h000F_FFFF);
+                repeat (rng.range(3, 60)) @(posedge clk);
+              end
+            end
+            begin
+              wait_idle();
+              phase_done = 1'b1;
+            end
+          join
           u_mac_tx.ready_mode = u_mac_tx.READY_HIGH;
           apb.check_counters();
 
