@@ -1515,6 +1515,7 @@ class tb_tests_fault extends tb_stim;
     end
     $display("%s: upsets of the first delta by cycle after admission, stomped/correction counted/all:%s",
              test_name, line);
+    $display("%s: %0d upsets of the first delta after its sum was formed", test_name, pair_after_sum);
     tb_check(pair_after_sum >= 20,
              $sformatf("fault: only %0d upsets of the first delta after its sum was formed", pair_after_sum));
     fi_report(FP_DELTA_E2E);
