@@ -1329,9 +1329,8 @@ class tb_tests_fault extends tb_stim;
   endfunction
 
   // Two corrected frames from an idle port. The second is admitted in the
-  // cycle after the first one's last beat, because the credit left by the
-  // first frame is at most PACE_OVERHEAD plus the bytes missing from its last
-  // beat, which stays below 8 for overheads of 0 to 7.
+  // cycle after the first one's last beat, because from a credit of 0 a frame
+  // of 57 bytes or more leaves at most PACE_OVERHEAD, below 8 for 0 to 7.
   task send_pair(input int mode, input int point, input int kind, inout logic [31:0] prev[NUM_COUNTERS]);
     fi_job       first;
     fi_job       second;
