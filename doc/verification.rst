@@ -116,6 +116,92 @@ runs them with the seeds of ``dv/tb/tests.txt``.
        rate ratio and ingress time drawn afresh for every frame, measured
        escape rate against 1/651
      - 10
+   * - ``fault_back_to_back``
+     - Pairs of corrected frames at overheads of 0 to 7, the second admitted
+       in the cycle after the first one's last beat, with one upset of the
+       held delta of either frame (section 5.1). The upset frame is stomped
+       and counted once in ``RES_ERR_DELTA``, the other is bit-exact, and
+       every counter of the pair is checked. Streams at an overhead of 0 with
+       no gap between frames and upsets in half of them
+     - 6.1, 6.6, 10
+   * - ``pace_back_to_back``
+     - 5,600 frames at overheads of 0 to 16 bytes with ready high, dropped at
+       random or driven by a wire model (section 2.1). Minimum-size and
+       shorter frames, event messages of every encapsulation ending with
+       their correctionField or inside it, stomp requests, residences out of
+       range, rate ratio and latency rewritten under traffic
+     - 6.1, 6.2, 6.5, 9
+
+2.1 Back-to-back admission
+--------------------------
+
+From a credit of 0, a frame of 57 bytes or more leaves a credit of at most
+``PACE_OVERHEAD`` after its last beat. Its full beats charge what a cycle
+drains, and its padding is smaller than the bytes missing from its last beat.
+An overhead of 7 or less therefore lets the next frame in straight after the
+last beat. At an overhead of 0 the credit stays at 0, so frames of 57 bytes or
+more follow each other without a gap for as long as ready is high.
+
+``pace_back_to_back`` runs eight phases of 700 frames. The MAC transmitter
+checks the ready rule of the pacing credit in every cycle, the latency of
+every beat, every frame against the model, and that no frame starts more than
+11 cycles after ready fell. The specification gives the pacing rule for every
+overhead and does not state separately what happens below the wire's own
+overhead of 24 bytes. The block then admits faster than the wire, and only the
+MAC's ready holds it back, which the wire model does. It sends 8 bytes a
+cycle, adds the padding and 24 bytes to each frame, and holds ready low while
+96 bytes or more wait. The results with seed 21 are listed below. Admissions
+without a gap are those in the cycle after the last beat of the frame ahead,
+and the wire rate counts every frame as its padded length plus 24 bytes.
+
+.. list-table:: pace_back_to_back phases, seed 21
+   :header-rows: 1
+   :widths: 12 40 24 24
+
+   * - Overhead
+     - Ready
+     - Admissions without a gap, of 699
+     - Wire bytes per cycle
+   * - 0
+     - High
+     - 615
+     - 9.79
+   * - 0
+     - Dropped at random
+     - 468
+     - 8.60
+   * - 0
+     - Wire model, backlog up to 219 bytes
+     - 491
+     - 7.95
+   * - 1
+     - High
+     - 594
+     - 10.22
+   * - 4
+     - Dropped at random
+     - 430
+     - 8.46
+   * - 7
+     - Dropped at random
+     - 300
+     - 8.37
+   * - 7
+     - Wire model, backlog up to 194 bytes
+     - 319
+     - 7.96
+   * - 16
+     - Dropped at random
+     - 0
+     - 7.71
+
+All 5,600 frames matched the model, every one of the 58,978 beats left 10
+cycles after it was taken, and no counter differed from the expected value.
+At most three frames were between admission and their last beat on the MAC
+port. That is the most the pacing rule allows, because a frame stays for its
+beats plus 10 cycles, and the next admission comes at least 7 cycles later and
+no earlier than the cycle after its last beat. The same test passed with 24
+further seeds in the simulator and 8 in Verilator.
 
 3 Formal proofs
 ===============
@@ -297,6 +383,20 @@ or of the cycle watchdog. All 30 rows are killed and none is waived. The
 first run left four survivors, and the tests that now kill them are described
 in ``dv/mutants/README.rst``.
 
+Row m31 turns off the lane editor's per-cycle clause that fails an edited frame
+while the delta holding register shows a residue mismatch for it. Its own test
+is the lane editor unit testbench. It survives ``e2e_smoke``,
+``fault_results``, ``fault_rr0``, ``fault_range``, ``random_mix``, ``corners``
+and ``line_rate``, and also ``pace_back_to_back``, because a mismatch in the
+holding register stays until the frame's last beat unless the next frame's
+delta replaces it first (section 5.1). ``fault_back_to_back`` with seed 20 was
+run once on a scratch copy of the tree with the row's line changed by hand. It
+failed by its own checks, with 479 of 78,465 checks failed in the simulator and
+the same in Verilator. Of the 210 upsets of the first frame's delta in the
+pairs, 6 were stomped, none of the 30 in the cycle in which the second delta
+loads. Upsets of the second frame's delta were all stomped. The row and its
+test in the table are unchanged.
+
 5 Upset injection
 =================
 
@@ -313,6 +413,61 @@ ingress time drawn afresh for every frame, and checks that every escape is a
 case where the other operand is 0 modulo 651 and that the escape rate lies
 within a factor of two of 1/651. The simulator and Verilator draw the same
 stimulus for a seed and report the same escape counts.
+
+5.1 Frames admitted back to back
+--------------------------------
+
+The delta of a frame is written into the holding register at admission + 7 and
+is checked until the cycle before its last beat leaves. A frame admitted in the
+cycle after the last beat of the one ahead writes its own delta in the cycle
+before that, so the first frame's delta is read for the last time one cycle
+earlier than with a gap. The specification does not describe this case apart
+from the general rule that an upset between a register's write and its last
+read is detected. ``fault_back_to_back`` therefore ends the upset window of
+the first frame at the cycle in which the second delta loads. Frames of a pair
+are sent from an idle port at an overhead drawn from 0 to 7, and the test
+checks that the second is admitted straight after the first one's last beat.
+The results with seed 20 are listed below. They are the same in the simulator
+and in Verilator.
+
+.. list-table:: fault_back_to_back upsets, seed 20
+   :header-rows: 1
+   :widths: 52 16 16 16
+
+   * - Upset of the held delta
+     - Upsets
+     - Stomped
+     - Counted in ``RES_ERR_DELTA``
+   * - First frame, random cycle of its window
+     - 150
+     - 150
+     - 150
+   * - First frame, admission + 8
+     - 30
+     - 30
+     - 30
+   * - First frame, cycle in which the second delta loads
+     - 30
+     - 30
+     - 30
+   * - Second frame, its admission + 8
+     - 30
+     - 30
+     - 30
+   * - Streams at an overhead of 0, random cycle of the window
+     - 293
+     - 293
+     - 293
+
+In the pairs, ``RES_ERR_CORRECTION`` also counted 66 of the upsets of the
+first frame, all at admission + 8 to + 12, before the adder had taken the
+delta, and none later. The sum is written from admission + 10 for untagged L2
+frames to + 14 for IPv6 frames with two tags, so 137 of the 210 upsets fell
+after the first frame's sum was formed, where only the delta check can see
+them. The residence, product, scaled term and sum windows of the first frame
+end before the second frame writes those registers, so back-to-back admission
+shortens no other window. The test passed with 24 further seeds in the
+simulator and 8 in Verilator.
 
 6 Coverage
 ==========
