@@ -385,17 +385,17 @@ in ``dv/mutants/README.rst``.
 
 Row m31 turns off the lane editor's per-cycle clause that fails an edited frame
 while the delta holding register shows a residue mismatch for it. Its own test
-is the lane editor unit testbench. It survives ``e2e_smoke``,
-``fault_results``, ``fault_rr0``, ``fault_range``, ``random_mix``, ``corners``
-and ``line_rate``, and also ``pace_back_to_back``, because a mismatch in the
-holding register stays until the frame's last beat unless the next frame's
-delta replaces it first (section 5.1). ``fault_back_to_back`` with seed 20 was
-run once on a scratch copy of the tree with the row's line changed by hand. It
-failed by its own checks, with 479 of 78,465 checks failed in the simulator and
-the same in Verilator. Of the 210 upsets of the first frame's delta in the
-pairs, 6 were stomped, none of the 30 in the cycle in which the second delta
-loads. Upsets of the second frame's delta were all stomped. The row and its
-test in the table are unchanged.
+is the lane editor unit testbench. Run in the simulator with the seeds of the
+test list, it survives ``e2e_smoke``, ``fault_results``, ``fault_rr0``,
+``fault_range``, ``random_mix``, ``corners``, ``line_rate`` and
+``pace_back_to_back``, because a mismatch in the holding register stays until
+the frame's last beat unless the next frame's delta replaces it first (section
+5.1). ``fault_back_to_back`` with seed 20 was run once on a scratch copy of the
+tree with the row's line changed by hand. It failed by its own checks, with 479
+of 78,465 checks failed in the simulator and the same in Verilator. Of the 210
+upsets of the first frame's delta in the pairs, 6 were stomped, none of the 30
+in the cycle in which the second delta loads. Upsets of the second frame's
+delta were all stomped. The row and its test in the table are unchanged.
 
 5 Upset injection
 =================
