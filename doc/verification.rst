@@ -417,11 +417,11 @@ stimulus for a seed and report the same escape counts.
 5.1 Frames admitted back to back
 --------------------------------
 
-The delta of a frame is written into the holding register at admission + 7 and
-is checked until the cycle before its last beat leaves. A frame admitted in the
-cycle after the last beat of the one ahead writes its own delta in the cycle
-before that, so the first frame's delta is read for the last time one cycle
-earlier than with a gap. The specification does not describe this case apart
+The delta of a frame is written into the holding register at the end of
+admission + 7 and is checked until the cycle before its last beat leaves. A
+frame admitted in the cycle after the last beat of the one ahead writes its own
+delta one cycle before that last check, so the first frame's delta is read for
+the last time one cycle earlier than with a gap. The specification does not describe this case apart
 from the general rule that an upset between a register's write and its last
 read is detected. ``fault_back_to_back`` therefore ends the upset window of
 the first frame at the cycle in which the second delta loads. Frames of a pair
