@@ -1012,3 +1012,43 @@ unit's own in four of them, so each binary was run again with
   for a fabric beat that waits across a reset. The APB rule that read strobes
   are zero is asserted in ``kt_apb_regs`` only.
 * The port assertions add no cover point.
+
+10 Runs for release 1.0
+=======================
+
+The runs below were made on the released RTL. The RTL did not change after
+the layout run, and the later commits changed only the testbench and the
+documents.
+
+.. list-table:: Release runs
+   :header-rows: 1
+   :widths: 22 50 28
+
+   * - Target
+     - Content
+     - Result
+   * - ``make ci``
+     - Lint, elaboration, formal proofs, the 30 mutants, coverage, the
+       gate-level runs and every unit and top-level test in both simulators,
+       from a clean clone through ``.ci/run`` with an empty ``HOME``
+     - passed
+   * - ``make pnr``
+     - Synthesis, place and route at both corners, the report check of
+       ``syn/pnr_check.py``
+     - passed, figures in the README
+   * - ``make equiv``
+     - Routed netlist and synthesis netlist against the RTL
+     - both proved equal
+
+The following were not run for the release:
+
+* Gate-level simulation with cell and wire delays (no SDF is read), and any
+  simulation of the routed netlist.
+* The upset tests on a netlist, because they force registers by their RTL
+  names.
+* Gate-level runs in Verilator.
+* A DRC or LVS of the GDS beyond the router's own check, and timing on a
+  parasitic extraction per corner.
+* Formal proofs of units other than the delay line and the admission unit.
+* Regressions over further seeds, apart from the one-off runs named in
+  sections 2.1 and 8.
