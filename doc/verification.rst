@@ -682,7 +682,10 @@ simulator's cache, beside the same test on the RTL.
      - 0.2 s
      - 24
 
-The pcap check decoded 10,162 gate-level frames and none failed. A whole ``make
+``pace_back_to_back``, which was added after the table was measured, made
+256,015 checks on the netlist as on the RTL in a later ``make gatesim``, and
+the pcap check then decoded 15,601 gate-level frames. In the run of the
+table the pcap check decoded 10,162 gate-level frames and none failed. A whole ``make
 gatesim`` took 33 s on the 8-core build machine with an empty cache (25 s with
 the compiled images cached), synthesis included, so CI runs it.
 
@@ -695,8 +698,8 @@ copy of the netlist in which the inverter that drives ``mac_tx_tdata_o[17]``
 was replaced by a buffer. The scoreboard failed 792 checks.
 
 The runs check the logic of the netlist before placement and not its timing.
-No SDF is read, the routed netlist is not simulated, and the upset tests do not run on the netlist, because
-they force registers by their RTL names. Verilator is not used for gate-level
+No SDF is read, the routed netlist is not simulated, and the upset tests do
+not run on the netlist, because they force registers by their RTL names. Verilator is not used for gate-level
 runs.
 
 9 Top-level port assertions
