@@ -426,6 +426,16 @@ case where the other operand is 0 modulo 651 and that the escape rate lies
 within a factor of two of 1/651. The simulator and Verilator draw the same
 stimulus for a seed and report the same escape counts.
 
+The first cycle of each upset window is measured, not taken from the
+specification. At the start of each fault test a calibration run sends frames
+of every encapsulation and records the first cycle after admission in which
+each register holds the value that the model predicts for the frame. The
+latest of these cycles opens the window, so a register written in two halves
+is upset only once both halves hold the frame's value. The specification does
+not say which counter counts an upset of the held delta that the adder has
+already taken, so the tests accept 0 or 1 in ``RES_ERR_CORRECTION`` for it
+beside the required count in ``RES_ERR_DELTA``.
+
 5.1 Frames admitted back to back
 --------------------------------
 
