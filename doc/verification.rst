@@ -432,9 +432,10 @@ of every encapsulation and records the first cycle after admission in which
 each register holds the value that the model predicts for the frame. The
 latest of these cycles opens the window, so a register written in two halves
 is upset only once both halves hold the frame's value. The specification does
-not say which counter counts an upset of the held delta that the adder has
-already taken, so the tests accept 0 or 1 in ``RES_ERR_CORRECTION`` for it
-beside the required count in ``RES_ERR_DELTA``.
+not say which check counts an upset of the held delta that the adder has
+already taken. ``fault_results`` and ``fault_rr0`` accept a count at the delta
+or the correction check for it, and ``fault_back_to_back`` requires the count
+in ``RES_ERR_DELTA`` and accepts 0 or 1 in ``RES_ERR_CORRECTION``.
 
 5.1 Frames admitted back to back
 --------------------------------
