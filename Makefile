@@ -99,6 +99,37 @@ else verdict=PASS; fi;                                                          
 echo "$$verdict" > $(STATUS)/$(1)
 endef
 
+# $(call summarize,STEP,PREFLIGHT,RUNS,STATUS_DIR,LOG_DIR) prints the verdict of
+# every run, takes failures listed in the known issues as known, counts the
+# preflight checks as neither passed nor failed and fails on any other failure.
+define summarize
+passed=0; failed=0; known=0;                                                           \
+for run in $(2) $(3); do                                                               \
+  verdict=$$(cat $(4)/$$run 2>/dev/null || echo "FAIL did not run");                   \
+  reason=$$(grep -E "^$$run[[:space:]]+[^[:space:]]" $(KNOWN_ISSUES) 2>/dev/null       \
+            | head -n 1 | sed -E 's/^[^[:space:]]+[[:space:]]+//');                    \
+  case "$$verdict" in                                                                  \
+    PASS)                                                                              \
+      [ -z "$$reason" ] || echo "note  $$run passes but is listed as a known issue";   \
+      case " $(2) " in                                                                 \
+        *" $$run "*) ;;                                                                \
+        *) passed=$$((passed + 1)); echo "pass  $$run" ;;                              \
+      esac ;;                                                                          \
+    *)                                                                                 \
+      if [ -n "$$reason" ]; then                                                       \
+        known=$$((known + 1)); echo "known $$run: $${verdict#FAIL } ($$reason)";       \
+      else                                                                             \
+        failed=$$((failed + 1)); log=$(5)/$$run.log;                                   \
+        [ -f $$log ] || log=;                                                          \
+        echo "FAIL  $$run: $${verdict#FAIL }$${log:+ ($$log)}";                        \
+      fi ;;                                                                            \
+  esac;                                                                                \
+done;                                                                                  \
+[ $$known -eq 0 ] || echo "$$known known issues failed as listed in $(KNOWN_ISSUES)";  \
+echo "$(1): $$passed passed, $$failed failed";                                         \
+[ $$failed -eq 0 ]
+endef
+
 # ============================================================================
 # Lint and elaboration
 # ============================================================================
@@ -121,31 +152,7 @@ test:
 	@$(MAKE) --no-print-directory -k -j$(JOBS) \
 	  $(addprefix $(STATUS)/,$(PREFLIGHT) $(filter-out pcaps,$(RUNS))) || true
 	@$(if $(filter pcaps,$(RUNS)),$(MAKE) --no-print-directory $(STATUS)/pcaps || true)
-	@passed=0; failed=0; known=0;                                                          \
-	for run in $(PREFLIGHT) $(RUNS); do                                                    \
-	  verdict=$$(cat $(STATUS)/$$run 2>/dev/null || echo "FAIL did not run");              \
-	  reason=$$(grep -E "^$$run[[:space:]]+[^[:space:]]" $(KNOWN_ISSUES) 2>/dev/null       \
-	            | head -n 1 | sed -E 's/^[^[:space:]]+[[:space:]]+//');                    \
-	  case "$$verdict" in                                                                  \
-	    PASS)                                                                              \
-	      [ -z "$$reason" ] || echo "note  $$run passes but is listed as a known issue";   \
-	      case " $(PREFLIGHT) " in                                                         \
-	        *" $$run "*) ;;                                                                \
-	        *) passed=$$((passed + 1)); echo "pass  $$run" ;;                              \
-	      esac ;;                                                                          \
-	    *)                                                                                 \
-	      if [ -n "$$reason" ]; then                                                       \
-	        known=$$((known + 1)); echo "known $$run: $${verdict#FAIL } ($$reason)";       \
-	      else                                                                             \
-	        failed=$$((failed + 1)); log=$(LOGS)/$$run.log;                               \
-	        [ -f $$log ] || log=;                                                          \
-	        echo "FAIL  $$run: $${verdict#FAIL }$${log:+ ($$log)}";                        \
-	      fi ;;                                                                            \
-	  esac;                                                                                \
-	done;                                                                                  \
-	[ $$known -eq 0 ] || echo "$$known known issues failed as listed in $(KNOWN_ISSUES)";  \
-	echo "test: $$passed passed, $$failed failed";                                         \
-	[ $$failed -eq 0 ]
+	@$(call summarize,test,$(PREFLIGHT),$(RUNS),$(STATUS),$(LOGS))
 
 # Preflight: a missing tool, test list or testbench is a failure
 $(STATUS)/tools:
@@ -198,9 +205,10 @@ $(VLT_BIN):
 	  --Mdir $(VLT_DIR) -o $(TB_TOP) > $(LOGS)/verilator-build.log 2>&1 \
 	  || { echo "Verilator build failed, see $(LOGS)/verilator-build.log"; exit 1; }
 
-# Egress pcaps of every top-level run, decoded independently
-$(STATUS)/pcaps:
-	@timeout $(RUN_TIMEOUT) $(PYTHON) $(PCAP_CHECK) $(OUT) > $(LOGS)/pcaps.log 2>&1;     \
+# Egress pcaps of every top-level run, decoded independently, on the RTL and
+# on the netlist
+$(STATUS)/pcaps $(STATUS)/gate-pcaps:
+	@timeout $(RUN_TIMEOUT) $(PYTHON) $(PCAP_CHECK) $(OUT) > $(LOGS)/$(@F).log 2>&1;     \
 	rc=$$?; if [ $$rc -eq 0 ]; then echo PASS; else echo "FAIL exit code $$rc"; fi > $@
 
 # ============================================================================
@@ -239,24 +247,7 @@ gatesim: synth
 	@mkdir -p $(GATE_DIR)/status $(GATE_DIR)/logs $(GATE_DIR)/out
 	@$(GATE_MAKE) -k -j$(JOBS) $(addprefix $(GATE_DIR)/status/,$(filter-out gate-pcaps,$(GATE_RUNS))) || true
 	@$(if $(filter gate-pcaps,$(GATE_RUNS)),$(GATE_MAKE) $(GATE_DIR)/status/gate-pcaps || true)
-	@passed=0; failed=0; known=0;                                                          \
-	for run in $(GATE_RUNS); do                                                            \
-	  verdict=$$(cat $(GATE_DIR)/status/$$run 2>/dev/null || echo "FAIL did not run");     \
-	  reason=$$(grep -E "^$$run[[:space:]]+[^[:space:]]" $(KNOWN_ISSUES) 2>/dev/null       \
-	            | head -n 1 | sed -E 's/^[^[:space:]]+[[:space:]]+//');                    \
-	  if [ "$$verdict" = PASS ]; then                                                      \
-	    passed=$$((passed + 1)); echo "pass  $$run";                                       \
-	    [ -z "$$reason" ] || echo "note  $$run passes but is listed as a known issue";     \
-	  elif [ -n "$$reason" ]; then                                                         \
-	    known=$$((known + 1)); echo "known $$run: $${verdict#FAIL } ($$reason)";           \
-	  else                                                                                 \
-	    failed=$$((failed + 1));                                                           \
-	    echo "FAIL  $$run: $${verdict#FAIL } ($(GATE_DIR)/logs/$$run.log)";                \
-	  fi;                                                                                  \
-	done;                                                                                  \
-	[ $$known -eq 0 ] || echo "$$known known issues failed as listed in $(KNOWN_ISSUES)";  \
-	echo "gatesim: $$passed passed, $$failed failed";                                      \
-	[ $$failed -eq 0 ]
+	@$(call summarize,gatesim,,$(GATE_RUNS),$(GATE_DIR)/status,$(GATE_DIR)/logs)
 
 # Reset from X on the netlist
 $(STATUS)/gate-reset-x:
@@ -266,11 +257,6 @@ $(STATUS)/gate-reset-x:
 $(STATUS)/gate-%:
 	@mkdir -p $(OUT)/gate/$*
 	@$(call run_sim,gate-$*,$(call sim_gate_run,$(GATE_TB_LIST),$(TB_TOP),$(call test_seed,$*),$(call test_args,$*,gate),$(NETLIST),$(CELL_MODELS)))
-
-# Egress pcaps of the gate-level runs
-$(STATUS)/gate-pcaps:
-	@timeout $(RUN_TIMEOUT) $(PYTHON) $(PCAP_CHECK) $(OUT) > $(LOGS)/gate-pcaps.log 2>&1; \
-	rc=$$?; if [ $$rc -eq 0 ]; then echo PASS; else echo "FAIL exit code $$rc"; fi > $@
 
 # ============================================================================
 # Place and route, equivalence (not in CI)
