@@ -30,9 +30,19 @@
     name: assert property (@(posedge clk_i) (prop)) \
       else $error("%m: %s failed", `"name`");
 
+  // Same with an explicit clock, in every cycle, reset included
+  `define KT_ASSERT_ALWAYS_CLK(name, prop, clk) \
+    name: assert property (@(posedge clk) (prop)) \
+      else $error("%m: %s failed", `"name`");
+
   // No X or Z on a signal while out of reset
   `define KT_ASSERT_KNOWN(name, sig) \
     name: assert property (@(posedge clk_i) disable iff (!rst_ni || !$sampled(rst_ni)) !$isunknown(sig)) \
+      else $error("%m: %s has an unknown bit", `"name`");
+
+  // Same with an explicit clock and reset
+  `define KT_ASSERT_KNOWN_CLK(name, sig, clk, rst_n) \
+    name: assert property (@(posedge clk) disable iff (!(rst_n) || !$sampled(rst_n)) !$isunknown(sig)) \
       else $error("%m: %s has an unknown bit", `"name`");
 
   // Signal stays stable while a condition holds
@@ -45,14 +55,21 @@
   `define KT_COVER(name, prop) \
     name: cover property (@(posedge clk_i) disable iff (!rst_ni || !$sampled(rst_ni)) (prop));
 
+  // Cover point with an explicit clock and reset
+  `define KT_COVER_CLK(name, prop, clk, rst_n) \
+    name: cover property (@(posedge clk) disable iff (!(rst_n) || !$sampled(rst_n)) (prop));
+
 `else
 
   `define KT_ASSERT(name, prop)
   `define KT_ASSERT_CLK(name, prop, clk, rst_n)
   `define KT_ASSERT_ALWAYS(name, prop)
+  `define KT_ASSERT_ALWAYS_CLK(name, prop, clk)
   `define KT_ASSERT_KNOWN(name, sig)
+  `define KT_ASSERT_KNOWN_CLK(name, sig, clk, rst_n)
   `define KT_ASSERT_STABLE(name, cond, sig)
   `define KT_COVER(name, prop)
+  `define KT_COVER_CLK(name, prop, clk, rst_n)
 
 `endif
 
