@@ -1,11 +1,14 @@
 ..
    ==========================================================================
-   interface.rst : Kamet-TC port, register and behaviour specification
+   interface.rst : Kamet port, register and behaviour specification
    ==========================================================================
 
 #################################
 Kamet-TC interface specification
 #################################
+
+Sections 1 to 10 specify the transparent clock (``kt_tc_top``) and sections 11
+to 21 the PCS timestamp unit (``kt_pts_top``). Each block is used alone.
 
 1 Function
 ==========
@@ -829,3 +832,784 @@ register between
 its write and its last read is detected. An upset of a multiplier operand
 register escapes when the other operand is 0 modulo 651, so about one upset in
 651 escapes with random operands.
+
+##########################################
+PCS timestamp unit interface specification
+##########################################
+
+The sections below specify the PCS timestamp unit (``kt_pts_top``). It is a
+block of its own and shares no port, register or clock with Kamet-TC.
+
+11 Function
+===========
+
+The PCS timestamp unit sits inside a 25GBASE-R PHY and watches the 66-bit
+block stream of each direction at a tap where every clock cycle is one 66-bit
+slot of the line. It gives every frame start a timestamp of the instant at
+which the first bit after the SFD (the point bit) crosses the MDI. Each stamp
+is the time bus value of the cycle in which the block holding the point bit is
+at the tap, plus a programmed delay, plus the exact offset in unit intervals
+that the 64b/66b framing, the alignment phase and, with RS-FEC, the block's
+place in its codeword put between the tap and the point bit.
+
+Each direction has its own channel, clock, time bus and stamp output. The
+transmit channel stamps every start block. The receive channel follows the
+receive state of the PCS decoder (section 15.3) and stamps exactly the start
+blocks that the decoder passes to the MAC as a frame start, so the MAC can
+pair stamps with frames by order. Stamps leave in the order of their start
+blocks, a fixed number of cycles after the block holding the point bit, with
+no backpressure.
+
+One unit interval (UI) is 32/825 ns, which is 2,542.0024 in units of
+2\ :sup:`-16` ns. A slot is 66 UI (2.56 ns). Times are in units of
+2\ :sup:`-16` ns unless a unit is given.
+
+12 Clocks and resets
+====================
+
+The block has three clock domains, listed below. Each has its own active-low
+asynchronous reset, which the integrator must assert and release from a flop
+clocked by that domain's clock.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 14 30 42
+
+   * - Clock
+     - Reset
+     - Frequency
+     - Ports
+   * - ``tx_clk_i``
+     - ``tx_rst_ni``
+     - 390.625 MHz
+     - transmit tap, time bus and stamps
+   * - ``rx_clk_i``
+     - ``rx_rst_ni``
+     - 390.625 MHz ±100 ppm, recovered
+     - receive tap, time bus and stamps
+   * - ``pclk_i``
+     - ``prst_ni``
+     - up to 390.625 MHz, any ratio to the others
+     - APB4 and ``irq_o``
+
+The clocks are asynchronous to each other. Configuration and status cross
+between the register domain and each channel through state mirrors (section
+19), so a channel register is read without waiting on a channel clock and a
+stopped channel clock never stalls the APB port.
+
+12.1 Transmit or receive reset
+------------------------------
+
+While ``tx_rst_ni`` (or ``rx_rst_ni``) is low, that channel's stamp valid
+output is low and its tap inputs are ignored. The reset clears the channel's
+pipeline, so a stamp whose point block was taken before the reset is lost.
+The MAC's stamp pairing must therefore be reset with the channel. The reset
+also clears the channel's counters, last stamp, receive decoder state,
+descrambler state and slot lock, and it clears the channel's configuration
+copy. The registers keep their values.
+
+After the reset is released the channel reloads its configuration from the
+register file within one mirror round trip (section 19.1). Until then it still
+stamps every frame start, using the reset configuration of section 18.3, and
+flags each stamp as unconfigured. A start block may arrive in the first cycle
+after release. While a channel is in reset, the register file shows
+``IN_RESET`` for it and reads its counters and last stamp as 0. The other
+channel is not affected.
+
+12.2 Register reset
+-------------------
+
+While ``prst_ni`` is low, ``apb_pready_o`` and ``irq_o`` are low. Every
+register returns to its reset value. The channels keep running, but both lose
+their configuration copy, so their stamps are flagged unconfigured until the
+reset configuration reaches them. At that copy each channel clears its
+counters (section 18.4). The setup phase of an APB access may fall in the
+first cycle after ``prst_ni`` rises.
+
+13 Ports
+========
+
+The ports are listed below. The receive ports have the same widths and
+meaning as the transmit ports, with the prefix ``rx_`` and the clock
+``rx_clk_i``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 6 8 60
+
+   * - Port
+     - Dir
+     - Width
+     - Function
+   * - ``tx_clk_i``, ``rx_clk_i``, ``pclk_i``
+     - in
+     - 1
+     - Clocks (section 12)
+   * - ``tx_rst_ni``, ``rx_rst_ni``, ``prst_ni``
+     - in
+     - 1
+     - Active-low asynchronous resets (section 12)
+   * - ``tx_time_i``
+     - in
+     - 64
+     - Time bus of the channel's domain, unsigned
+   * - ``tx_tap_valid_i``
+     - in
+     - 1
+     - The cycle carries a slot
+   * - ``tx_tap_header_i``
+     - in
+     - 2
+     - Sync header value: 2'b01 data block, 2'b10 control block, 2'b00 and
+       2'b11 invalid
+   * - ``tx_tap_payload_i``
+     - in
+     - 64
+     - Block payload, bit 0 first on the line, lane k in bits 8k+7:8k,
+       scrambled or clear (section 16)
+   * - ``tx_tap_mark_i``
+     - in
+     - 1
+     - Slot 0 of an RS-FEC codeword (section 17)
+   * - ``tx_tap_align_i``
+     - in
+     - 1
+     - Alignment valid (section 14)
+   * - ``tx_tap_phase_i``
+     - in
+     - 7
+     - Alignment phase in UI, unsigned, static while alignment valid is high
+   * - ``tx_stamp_valid_o``
+     - out
+     - 1
+     - Stamp valid, one cycle per stamp
+   * - ``tx_stamp_o``
+     - out
+     - 64
+     - Stamp, unsigned, modulo 2\ :sup:`64`
+   * - ``tx_stamp_flags_o``
+     - out
+     - 4
+     - Stamp flags (section 18.5)
+   * - ``apb_psel_i``, ``apb_penable_i``, ``apb_pwrite_i``
+     - in
+     - 1
+     - APB4 control
+   * - ``apb_paddr_i``
+     - in
+     - 12
+     - APB4 byte address
+   * - ``apb_pwdata_i``, ``apb_prdata_o``
+     - in, out
+     - 32
+     - APB4 data
+   * - ``apb_pstrb_i``
+     - in
+     - 4
+     - APB4 write strobes
+   * - ``apb_pprot_i``
+     - in
+     - 3
+     - APB4 protection, ignored
+   * - ``apb_pready_o``, ``apb_pslverr_o``
+     - out
+     - 1
+     - APB4 ready and error (section 20.1)
+   * - ``irq_o``
+     - out
+     - 1
+     - Interrupt, active high, on ``pclk_i`` (section 20.4)
+
+Stamp outputs hold no meaning while their valid is low.
+
+14 Tap
+======
+
+The tap is placed where one cycle is one 66-bit slot of the line. On transmit
+that is the block stream entering the 256b/257b transcoder, or the gearbox
+when RS-FEC is off. On receive it is the block stream leaving the reverse
+transcoder, or the block lock when RS-FEC is off.
+
+With RS-FEC on, a codeword takes 80 cycles. The PCS marks slot 0 of every
+codeword with ``tap_mark_i``. The four slots that the codeword marker takes in
+every 1024th codeword are cycles with ``tap_valid_i`` low, and they keep their
+slot numbers. With RS-FEC off every cycle carries a valid slot while the link
+is up, but the block accepts cycles with ``tap_valid_i`` low in either mode.
+
+``tap_align_i`` is alignment valid. On transmit it is the gearbox alignment.
+On receive it is block lock (or RS-FEC lock) without hi_ber, which is the
+condition under which the PCS decoder may leave its initial state.
+``tap_phase_i`` is the offset in UI from the reference instant of the cycle to
+the nominal first bit of the slot (section 18.1). It is the gearbox phase on
+transmit and the block-lock slip or codeword phase on receive, and it must be
+static while alignment valid is high.
+
+15 Frame starts
+===============
+
+15.1 Start blocks
+-----------------
+
+A start block is a valid slot with sync header 2'b10 whose block type field
+(descrambled payload bits 7:0) is 0x78, 0x33 or 0x66. Type 0x78 carries the
+start in lane 0 and types 0x33 and 0x66 carry it in lane 4. The point lane L
+is 0 or 4 accordingly.
+
+The point block of a start is the next cycle with ``tap_valid_i`` high after
+the start block, whatever alignment valid is then. Cycles with valid low in
+between (codeword marker slots) are skipped. The point bit lies in lane L of
+the point block. A point block whose sync header is not 2'b01 gives a point
+error (section 18.5). A point block can itself be a start block, whose own
+point block follows it.
+
+15.2 Transmit
+-------------
+
+Every start block on the transmit tap is a frame start and gets a stamp,
+whatever alignment valid is.
+
+15.3 Receive
+------------
+
+The receive channel runs the receive state machine of the 64b/66b decoder
+(IEEE 802.3 Clause 49, receive state diagram) on the valid slots of its tap
+and stamps a start block only when the decoder passes it to the MAC as a
+frame start, that is when the start block takes the decoder into RX_D. Each
+valid slot is first given a block class from its sync header and descrambled
+block type alone, as listed below. The control characters inside a block are
+not checked, which is the block's only departure from the Clause 49 block
+classes.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 20 60
+
+   * - Sync header
+     - Block type
+     - Class
+   * - 2'b01
+     - any
+     - D (data)
+   * - 2'b10
+     - 0x1E, 0x2D, 0x4B, 0x55
+     - C (control)
+   * - 2'b10
+     - 0x33, 0x66, 0x78
+     - S (start)
+   * - 2'b10
+     - 0x87, 0x99, 0xAA, 0xB4, 0xCC, 0xD2, 0xE1, 0xFF
+     - T (terminate)
+   * - 2'b10
+     - any other
+     - E (error)
+   * - 2'b00, 2'b11
+     - any
+     - E (error)
+
+The decoder has the states RX_INIT, RX_C, RX_D, RX_T and RX_E. A channel
+reset, and any cycle with alignment valid low, puts it in RX_INIT, and a
+valid slot taken while alignment valid is low is not decoded. Every other
+valid slot moves the decoder as listed below, where "next" is the class of the
+next valid slot with alignment valid high. Cycles with ``tap_valid_i`` low do
+not move it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 16 62
+
+   * - State
+     - Class
+     - Next state
+   * - RX_INIT, RX_C, RX_T
+     - C
+     - RX_C
+   * - RX_INIT, RX_C, RX_T
+     - S
+     - RX_D (frame start passed to the MAC)
+   * - RX_INIT, RX_C, RX_T
+     - D, T, E
+     - RX_E
+   * - RX_D
+     - D
+     - RX_D
+   * - RX_D, RX_E
+     - T, next C or S
+     - RX_T
+   * - RX_D
+     - any other
+     - RX_E
+   * - RX_E
+     - C
+     - RX_C
+   * - RX_E
+     - D
+     - RX_D
+   * - RX_E
+     - any other
+     - RX_E
+
+A start block in RX_D or RX_E is not passed to the MAC and gets no stamp, so
+of two start blocks in consecutive valid slots only the first is stamped. A
+start block is never stamped while alignment valid is low. A start that was
+passed is stamped even if alignment valid falls before its point block.
+
+16 Descrambler
+==============
+
+Each channel descrambles the payload with the self-synchronizing polynomial
+x\ :sup:`58` + x\ :sup:`39` + 1 in line order, so descrambled bit i is
+s(i) xor s(i-39) xor s(i-58), where s is the sequence of received payload
+bits of valid slots. The sync headers are not scrambled. The descrambler
+advances by 64 bits on every valid slot and holds on other cycles. With the
+``BYPASS`` bit set, the payload is taken as it is.
+
+The descrambler restarts when the channel leaves reset, in every cycle with
+alignment valid low, and when ``BYPASS`` changes. A restart sets its 58 bits
+of history to zero, so the first valid slot after it is descrambled against
+zeros and only later slots are exact. The class of that first slot is taken
+from its descrambled type as it is. A stamp whose start block is that first
+slot is flagged unlocked when ``BYPASS`` is clear.
+
+17 Slot tracking
+================
+
+With RS-FEC on, each channel numbers the cycles of its tap within the
+codeword. The count advances by one every cycle, valid or not, from 0 to 79
+and back to 0. The count of a cycle is the previous count plus one (modulo
+80), except that a cycle with ``tap_mark_i`` high always has count 0.
+
+The tracker is synchronized once a mark has set the count, and locked once a
+mark arrives in a cycle whose count, before the mark, would have been 0. Lock
+therefore needs two marks 80 cycles apart. The rules are listed below. They
+apply only with RS-FEC on and alignment valid high. A cycle with alignment
+valid low, a channel reset and a change of the channel's ``FEC`` bit clear
+both synchronization and lock, and with RS-FEC off the tracker stays
+unsynchronized and ignores marks.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 36 64
+
+   * - Case
+     - Outcome
+   * - Mark while unsynchronized
+     - Synchronized, count 0, not locked, nothing counted
+   * - Mark where the count would have been 0
+     - Locked
+   * - Mark where the count would not have been 0
+     - Misplaced mark counted, lock lost, count 0, stays synchronized
+   * - No mark in a cycle whose count is 0, while synchronized
+     - Missing mark counted, lock lost, count 0, stays synchronized
+
+The slot number of a point block is the count of its cycle. Its group is
+g = floor(s / 4) (0 to 19) and its block within the group is m = s mod 4.
+
+18 Stamps
+=========
+
+18.1 Point offset
+-----------------
+
+The offset delta, in UI, from the nominal first bit of the point block's slot
+to the point bit is given below. With RS-FEC off it is 2 + 8L, two sync bits
+and then the lanes before the point lane. With RS-FEC on, the point bit lies
+at bit 257g + 1 + 64m + 8L + 4x of the codeword and the slot's nominal first
+bit is bit 66s, so
+
+    delta = 1 + 8L + 4x - 7g - 2m, from -138 to +37.
+
+The term x is 1 when the point block's group holds a control block and the
+first one comes after block m, and 0 otherwise. For this rule a slot of the
+group counts as a control block when it is valid and its sync header is not
+2'b01, and the group's slots are the four cycles 4g to 4g + 3 of the codeword
+count. The slots after the point block in its group arrive up to three cycles
+after it.
+
+The UI count of a stamp is
+
+* transmit: count = tx_phase + delta
+* receive: count = delta - rx_phase
+
+where the phase is ``tap_phase_i`` in the cycle of the point block. The count
+lies between -265 and +164.
+
+18.2 Stamp value
+----------------
+
+The stamp is
+
+* transmit: stamp = t + TX_DELAY + U(count)
+* receive: stamp = t - RX_DELAY + U(count)
+
+taken modulo 2\ :sup:`64`, where t is ``time_i`` in the cycle in which the
+point block is on the tap inputs, the delays are the signed registers of
+section 20, and U(count) = floor((count × 166,592,671 + 2\ :sup:`15`) /
+2\ :sup:`16`). The constant is the UI in 2\ :sup:`-32` ns, rounded to nearest,
+so U is the UI term rounded once to 2\ :sup:`-16` ns, with halves rounded up.
+Every stamp equals this value exactly. It lies within 0.51 LSB of the same
+formula with the exact UI of 32/825 ns.
+
+The transmit delay is the time from the tap's reference instant to the MDI
+for the nominal first bit of a slot, and the receive delay is the time from
+the MDI to the tap's reference instant. Both are calibrated by the
+integrator.
+
+18.3 Configuration of a stamp
+-----------------------------
+
+Each stamp uses one channel configuration (``FEC``, ``BYPASS`` and the delay),
+the one in use in the channel when its start block was at the tap. The
+configuration in use is the channel's latest configuration copy, or, while the
+channel has no valid copy, the reset configuration (RS-FEC off, descrambler
+on, delay 0). ``FEC`` of the stamp's configuration selects the delta formula
+and the lock rule. The slot tracker and the descrambler use the configuration
+in use cycle by cycle.
+
+18.4 Counters
+-------------
+
+Each channel counts the events listed below. Counters are 32 bits wide and
+saturate at 0xFFFF_FFFF.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Counter
+     - Increments once for every
+   * - ``STARTS``
+     - stamp
+   * - ``UNLOCKED``
+     - stamp flagged unlocked
+   * - ``POINT_ERR``
+     - stamp flagged point error
+   * - ``MISPLACED``
+     - misplaced mark (section 17)
+   * - ``MISSING``
+     - missing mark (section 17)
+   * - ``BAD_HEADER``
+     - valid slot with sync header 2'b00 or 2'b11 taken while alignment
+       valid is high
+
+A channel clears its counters when it receives a new counter clear number
+(section 20.3). It also clears them at its first configuration copy after a
+register reset that did not reset the channel. The first copy after a channel
+reset only takes the number, because the reset has already cleared the
+counters.
+
+18.5 Flags
+----------
+
+Every frame start gets a stamp, and a stamp that may be wrong is sent with a
+flag rather than dropped. The flags are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 18 72
+
+   * - Bit
+     - Name
+     - Set when
+   * - 0
+     - ``LANE4``
+     - the start is in lane 4 (types 0x33 and 0x66), clear for lane 0
+   * - 1
+     - ``UNLOCKED``
+     - the stamp's ``FEC`` is on and the slot tracker is not locked in the
+       point block's cycle, or alignment valid is low in the start block's
+       or the point block's cycle, or the start block is the first valid slot
+       after a descrambler restart with ``BYPASS`` clear
+   * - 2
+     - ``UNCONFIGURED``
+     - the channel had no valid configuration copy when the start block was
+       at the tap
+   * - 3
+     - ``POINT_ERR``
+     - the point block's sync header is not 2'b01
+
+A stamp with none of ``UNLOCKED``, ``UNCONFIGURED`` and ``POINT_ERR`` set is
+exact to section 18.2.
+
+18.6 Latency and order
+----------------------
+
+The stamp valid output is high for one cycle exactly N = 10 cycles after the
+cycle in which the point block is on the tap inputs: a point block sampled at
+one rising edge gives a stamp that is sampled at the tenth rising edge after
+it. N is the same for both channels, both FEC modes and every flag. A stamp
+can follow the one before it in the next cycle, and stamps leave in the order
+of their start blocks.
+
+18.7 Accuracy
+-------------
+
+Against the true instant at which the point bit crosses the MDI, a stamp that
+has no flag set is off by the sum of the parts below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Part
+     - Bound
+   * - Arithmetic (section 18.2)
+     - 0.51 LSB
+   * - Time bus truncated to the LSB
+     - what the time bus loses, at most 1 LSB for a bus that truncates the
+       true time
+   * - Nominal UI and delay on a line that is p ppm off
+     - p × 10\ :sup:`-6` × (\|count\| × 2,542.0024 + \|delay\|) LSB, at most
+       52 LSB for the UI term at 100 ppm
+
+The sum stays far below the required 1 ns. On transmit the line runs on the
+transmit clock, so p is 0.
+
+19 Clock crossing
+=================
+
+19.1 State mirrors
+------------------
+
+Each channel gets its configuration through one mirror and returns its status
+through another. A mirror's sender copies the current value into a bundle
+register, raises a request and loads the next value once the receiver has
+taken the bundle, so the receiver's copy is never older than one round trip.
+A round trip is at most about three cycles of each clock plus the two
+synchronizer stages each way. Every mirrored field is a state (configuration,
+counter value, status level, counter clear number), so a copy that repeats or
+skips a value loses nothing.
+
+Either domain's reset resets both ends of a mirror, and the receiver's copy
+is invalid from the reset until its first new copy. The status mirror's copy
+validity is shown as ``MIRROR_VALID``, and the configuration mirror's as the
+channel's ``CONFIGURED`` status level.
+
+19.2 Mirror stall
+-----------------
+
+The register file counts ``pclk_i`` cycles since the last status copy of each
+channel, or since ``prst_ni`` rose. ``STALLED`` is high while the count is
+greater than ``STALL_TIMEOUT``. A channel whose clock has stopped or that is
+held in reset is therefore shown stalled, while the APB port goes on reading
+its last copy.
+
+20 Registers
+============
+
+20.1 Access
+-----------
+
+The APB4 port has no wait states. ``apb_pready_o`` is low during reset and
+high from the first clock edge after ``prst_ni`` rises. A write takes effect at
+the clock edge that ends its access phase, and read data is valid in the
+access phase. ``apb_paddr_i[1:0]`` is ignored.
+
+``apb_pslverr_o`` is set in the access phase of an access to an address that
+is not in the map (read data 0, write ignored) and of a write to a read-only
+register (no effect). ``apb_pstrb_i`` selects the bytes written to a writable
+register, including the write-1 registers. Reserved bits read as zero and
+ignore writes. ``apb_pprot_i`` is ignored.
+
+20.2 Map
+--------
+
+The registers are listed below. Offsets are byte addresses.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 18 8 14 50
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x000
+     - ``ID``
+     - RO
+     - 0x5054_0001
+     - [31:16] block identifier 0x5054, [15:8] major version 0,
+       [7:0] minor version 1
+   * - 0x004
+     - ``CTRL``
+     - RW
+     - 0
+     - [0] transmit ``FEC``, [1] transmit ``BYPASS``, [8] receive ``FEC``,
+       [9] receive ``BYPASS``
+   * - 0x008
+     - ``TX_DELAY``
+     - RW
+     - 0
+     - [31:0] transmit delay, signed
+   * - 0x00C
+     - ``RX_DELAY``
+     - RW
+     - 0
+     - [31:0] receive delay, signed
+   * - 0x010
+     - ``STALL_TIMEOUT``
+     - RW
+     - 256
+     - [15:0] mirror stall timeout in ``pclk_i`` cycles
+   * - 0x014
+     - ``COUNTER_CLEAR``
+     - W
+     - 0
+     - [0] clear the transmit counters, [1] clear the receive counters,
+       write 1, reads 0
+   * - 0x018
+     - ``INT_ENABLE``
+     - RW
+     - 0
+     - Interrupt enables, bits as ``INT_STATUS``
+   * - 0x01C
+     - ``INT_STATUS``
+     - RW1C
+     - 0
+     - Sticky events, transmit in [6:0] and receive in [14:8]: bits 0 to 5
+       the counters in the order of section 18.4, bit 6 the mirror stall
+   * - 0x020
+     - ``STATUS``
+     - RO
+     - 0
+     - Status levels, transmit in [5:0] and receive in [13:8], section 20.4
+   * - 0x040 to 0x054
+     - transmit counters
+     - RO
+     - 0
+     - ``STARTS``, ``UNLOCKED``, ``POINT_ERR``, ``MISPLACED``, ``MISSING``,
+       ``BAD_HEADER`` at 0x040, 0x044, 0x048, 0x04C, 0x050, 0x054
+   * - 0x060
+     - ``TX_STAMP_LO``
+     - RO
+     - 0
+     - Last transmit stamp bits 31:0, holds the rest (section 20.5)
+   * - 0x064
+     - ``TX_STAMP_HI``
+     - RO
+     - 0
+     - Held last transmit stamp bits 63:32
+   * - 0x068
+     - ``TX_STAMP_FLAGS``
+     - RO
+     - 0
+     - [3:0] held flags of the last transmit stamp
+   * - 0x080 to 0x094
+     - receive counters
+     - RO
+     - 0
+     - As the transmit counters, at 0x080 to 0x094
+   * - 0x0A0 to 0x0A8
+     - ``RX_STAMP_LO``, ``RX_STAMP_HI``, ``RX_STAMP_FLAGS``
+     - RO
+     - 0
+     - As the transmit stamp registers
+
+A configuration write reaches the channel within one mirror round trip and
+applies from the next start block at the tap after the copy lands (section
+18.3).
+
+20.3 Counter clear
+------------------
+
+A write of 1 to ``COUNTER_CLEAR`` bit 0 (bit 1) adds one, modulo 256, to the
+transmit (receive) counter clear number, which travels in the channel's
+configuration. The channel clears its counters when the number it receives
+differs from the one it last took (section 18.4). The counter registers show
+the cleared values from the next status copy after that, at most two round
+trips after the write.
+
+20.4 Status and interrupt
+-------------------------
+
+The status levels of each channel are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 20 70
+
+   * - Bit
+     - Name
+     - High while
+   * - 0
+     - ``IN_RESET``
+     - the channel's reset is low, seen through a two-flop synchronizer on
+       ``pclk_i``
+   * - 1
+     - ``MIRROR_VALID``
+     - the register file holds a valid status copy of the channel
+   * - 2
+     - ``STALLED``
+     - the status mirror is stalled (section 19.2)
+   * - 3
+     - ``LOCK``
+     - the slot tracker is locked, as of the last status copy
+   * - 4
+     - ``ALIGN``
+     - alignment valid is high, as of the last status copy
+   * - 5
+     - ``CONFIGURED``
+     - the channel holds a valid configuration copy, as of the last status
+       copy
+
+``LOCK``, ``ALIGN`` and ``CONFIGURED`` read 0, as do the channel's counters
+and stamp registers, while ``MIRROR_VALID`` is low.
+
+A counter bit of ``INT_STATUS`` is set by a status copy that follows a valid
+copy when the counter's value differs from that of the copy before and both
+copies carry the same counter clear number, or when the clear number differs
+and the new value is not zero. A clear therefore raises no event by itself.
+The stall bit is set when ``STALLED`` rises. A write of 1 clears a bit, and a
+set in the same cycle wins. ``irq_o`` is the OR of ``INT_STATUS`` and
+``INT_ENABLE`` bit by bit, from a flop, one ``pclk_i`` cycle after the
+registers.
+
+20.5 Last stamp
+---------------
+
+Each channel keeps its last stamp and flags, which return to 0 with the
+channel's reset. A read of ``STAMP_LO`` returns bits 31:0 of the last stamp in
+the current status copy and loads bits 63:32 and the flags of the same copy
+into a holding register, which ``STAMP_HI`` and ``STAMP_FLAGS`` return. The
+two words of one stamp are therefore read by ``STAMP_LO`` and then
+``STAMP_HI``, even if a new stamp lands in between. The holding register
+returns to 0 with ``prst_ni`` and keeps its value across a channel reset.
+
+21 Requests that meet
+=====================
+
+The outcome of requests that meet on one register or resource is listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 44 56
+
+   * - Requests
+     - Outcome
+   * - Configuration write while a stamp is in flight
+     - The stamp keeps the configuration of its start block. Stamps of
+       start blocks after the copy lands use the new one, and no stamp mixes
+       the two
+   * - Configuration copy landing in the cycle of a start block
+     - Either configuration may be used, the order is free, and the stamp
+       uses one of them whole
+   * - Counter clear reaching the channel in the cycle of an event
+     - The counter is 0 afterwards and the event is lost
+   * - Read of ``STAMP_LO`` while a new stamp lands
+     - The read returns the older or the newer stamp, the order is free, and
+       the following ``STAMP_HI`` returns the high word of the same stamp
+   * - Status copy landing in the access phase of a read
+     - The read returns the copy before the landing
+   * - Write while the channel is in reset
+     - The register takes the write, and the channel gets it within one
+       round trip after its reset ends
+   * - Access while ``prst_ni`` is low
+     - Not accepted, ``apb_pready_o`` is low
+   * - Event bit set and write of 1 to it in the same cycle
+     - The bit is set afterwards
+   * - Two ``COUNTER_CLEAR`` writes within one round trip
+     - One or two clears, at least one, at the channel
+   * - ``FEC`` change with stamps in flight
+     - Each stamp keeps the ``FEC`` of its start block's configuration. The
+       change clears the slot lock, so stamps with RS-FEC on are flagged
+       unlocked until two marks 80 cycles apart have been seen
