@@ -9,3 +9,7 @@ lint_off -rule SYNCASYNCNET -file "*" -match "*rst_ni*"
 
 // Package constants also serve the testbench and the register header.
 lint_off -rule UNUSEDPARAM -file "*kt_pkg.sv"
+
+// The mirror's assertions are disabled by the local reset of each end, which
+// also clears that end's flops asynchronously.
+lint_off -rule SYNCASYNCNET -file "*kt_cdc_mirror.sv" -match "*kt_cdc_mirror.*_rst_n'"
