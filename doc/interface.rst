@@ -433,6 +433,13 @@ of every beat equal those transferred from the fabric, except in the bytes
 that section 6.5 changes. ``mac_tx_stomp_o`` is valid on the last beat only and
 is zero on every other beat.
 
+The programmed egress latency (``LATENCY``) is one value for every frame.
+With RS-FEC on the line, the instant at which the first bit after a frame's
+SFD crosses the MDI also depends on where the frame's start falls in its
+RS-FEC codeword, by up to 139 UI (5.4 ns) from one frame to the next. A
+one-step correction formed from a programmed latency misses this per-frame
+term. The PCS timestamp unit (section 11) measures it for every frame.
+
 6.3 Residence
 -------------
 
@@ -1164,9 +1171,12 @@ advances by 64 bits on every valid slot and holds on other cycles. With the
 ``BYPASS`` bit set, the payload is taken as it is.
 
 The descrambler restarts when the channel leaves reset, in every cycle with
-alignment valid low, and when ``BYPASS`` changes. A restart sets its 58 bits
-of history to zero, so the first valid slot after it is descrambled against
-zeros and only later slots are exact. The class of that first slot is taken
+alignment valid low, and in the first cycle in which a changed ``BYPASS`` is
+in use. A restart sets its 58 bits of history to zero at the end of its
+cycle. A valid slot in the restart cycle itself is descrambled against the
+history it found and does not enter the new history, so the first valid slot
+in a later cycle is descrambled against zeros and only the slots after it
+are exact. The class of that first slot is taken
 from its descrambled type as it is. A stamp whose start block is that first
 slot is flagged unlocked when ``BYPASS`` is clear.
 
@@ -1183,8 +1193,10 @@ mark arrives in a cycle whose count, before the mark, would have been 0. Lock
 therefore needs two marks 80 cycles apart. The rules are listed below. They
 apply only with RS-FEC on and alignment valid high. A cycle with alignment
 valid low, a channel reset and a change of the channel's ``FEC`` bit clear
-both synchronization and lock, and with RS-FEC off the tracker stays
-unsynchronized and ignores marks.
+both synchronization and lock, and a mark in the cycle in which ``FEC``
+changes does not synchronize. With RS-FEC off the tracker stays
+unsynchronized and ignores marks, and the count runs on without being set by
+them.
 
 .. list-table::
    :header-rows: 1
@@ -1221,9 +1233,10 @@ bit is bit 66s, so
 The term x is 1 when the point block's group holds a control block and the
 first one comes after block m, and 0 otherwise. For this rule a slot of the
 group counts as a control block when it is valid and its sync header is not
-2'b01, and the group's slots are the four cycles 4g to 4g + 3 of the codeword
-count. The slots after the point block in its group arrive up to three cycles
-after it.
+2'b01. The group's slots are the m cycles before the point block's cycle and
+the 3 - m cycles after it, so a mark that moves the count within those cycles
+does not change the group of that point block. The slots after the point
+block arrive up to three cycles after it.
 
 The UI count of a stamp is
 

@@ -9,7 +9,9 @@ lint_off -rule SYNCASYNCNET -file "*" -match "*rst_ni*"
 
 // Package constants also serve the testbench and the register header.
 lint_off -rule UNUSEDPARAM -file "*kt_pkg.sv"
+lint_off -rule UNUSEDPARAM -file "*kt_pts_pkg.sv"
 
 // The mirror's assertions are disabled by the local reset of each end, which
 // also clears that end's flops asynchronously.
-lint_off -rule SYNCASYNCNET -file "*kt_cdc_mirror.sv" -match "*kt_cdc_mirror.*_rst_n'"
+lint_off -rule SYNCASYNCNET -file "*kt_cdc_mirror.sv" -match "*.src_rst_n'"
+lint_off -rule SYNCASYNCNET -file "*kt_cdc_mirror.sv" -match "*.dst_rst_n'"
