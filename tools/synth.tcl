@@ -14,7 +14,7 @@ read_rtl -top $top -include $::env(SYNTH_INCLUDE) -define SYNTHESIS {*}$::env(SY
 # Both must be set before the constraints link the design. Without
 # same_polarity a register may be built as its complement, which the
 # equivalence check cannot match.
-set_reset_inputs rst_ni
+set_reset_inputs {*}$::env(SYNTH_RESETS)
 set_design_rules -same_polarity
 
 read_sdc $sdc

@@ -46,8 +46,9 @@ SYNTH_TOOL := gatesyn
 # The run record turns an SDC line that could not run into a failed run
 # instead of a warning. The script writes the slack of an ideal clock to the
 # summary, and FLOW-040 adds the slack estimated after layout.
-# $(call synth_run,TOP,SDC,OUT_DIR,LIBS,DONT_USE,INCLUDE_DIR,SOURCES)
+# $(call synth_run,TOP,SDC,OUT_DIR,LIBS,DONT_USE,INCLUDE_DIR,SOURCES,RESETS)
 synth_run   = SYNTH_LIBS='$(4)' SYNTH_DONT_USE='$(5)' SYNTH_INCLUDE='$(6)' SYNTH_SOURCES='$(7)' \
+              SYNTH_RESETS='$(8)' \
               $(SYNTH_TOOL) --run-record $(3)/run.json tools/synth.tcl $(1) $(2) $(3) \
                 > $(3)/synth.log 2>&1 \
               && grep -h '\[FLOW-040\]' $(3)/synth.log \
