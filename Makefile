@@ -22,6 +22,12 @@ RTL_SOURCES  := $(addprefix $(RTL_DIR)/,$(filter %.sv %.v,$(file < $(RTL_LIST)))
 LINT_WAIVERS := $(RTL_DIR)/lint/verilator.vlt
 SDC          := syn/kt_tc.sdc
 
+# PCS timestamp unit
+PTS_TOP      := kt_pts_top
+PTS_RTL_LIST := $(RTL_DIR)/kt_pts.f
+PTS_SOURCES  := $(addprefix $(RTL_DIR)/,$(filter %.sv %.v,$(file < $(PTS_RTL_LIST))))
+PTS_SDC      := syn/kt_pts.sdc
+
 # ASAP7 slow corner: RVT cells, SS, NLDM
 FLOW_HOME    ?= /opt/orfs/flow
 LIB_DIR      := $(FLOW_HOME)/platforms/asap7/lib/NLDM
@@ -49,6 +55,8 @@ CELL_MODELS  := $(addprefix $(CELL_DIR)/,                     \
 # Testbenches
 # ============================================================================
 UNITS        := $(patsubst dv/unit/%/,%,$(sort $(wildcard dv/unit/*/)))
+PTS_UNITS    := $(filter kt_pts_% kt_cdc_%,$(UNITS))
+TC_UNITS     := $(filter-out $(PTS_UNITS),$(UNITS))
 TB_LIST      := dv/tb/tb.f
 TB_TOP       := tb_top
 TEST_LIST    := dv/tb/tests.txt
@@ -68,14 +76,24 @@ VLT_FLAGS    := --binary --assert --timing --x-assign unique --x-initial unique
 # that break the format are left out here and fail the test-list check.
 HASH         := \#
 TEST_LINE    := NF == 2 && $$1 ~ /^[A-Za-z0-9_]+$$/ && $$2 ~ /^[1-9][0-9]*$$/
-TESTS        := $(shell sed 's/$(HASH).*//' $(TEST_LIST) 2>/dev/null \
+list_tests    = $(shell sed 's/$(HASH).*//' $(1) 2>/dev/null \
                   | awk '$(TEST_LINE) && !seen[$$1 " " $$2]++ {print $$1 "-" $$2}')
+TESTS        := $(call list_tests,$(TEST_LIST))
 test_name     = $(firstword $(subst -, ,$(1)))
 test_seed     = $(lastword $(subst -, ,$(1)))
 test_args     = +TEST=$(call test_name,$(1)) +SEED=$(call test_seed,$(1)) +OUT_DIR=$(OUT)/$(2)/$(1)
 
-PREFLIGHT    := tools test-list unit-list
+# PCS timestamp unit testbench
+PTS_TB_LIST   := dv/pts/tb/tb.f
+PTS_TB_TOP    := tb_pts_top
+PTS_TEST_LIST := dv/pts/tb/tests.txt
+PTS_TESTS     := $(call list_tests,$(PTS_TEST_LIST))
+PTS_VLT_DIR   := $(BUILD)/verilator-pts
+PTS_VLT_BIN   := $(PTS_VLT_DIR)/$(PTS_TB_TOP)
+
+PREFLIGHT    := tools test-list unit-list pts-test-list
 RUNS         := model $(UNITS:%=unit-%) $(TESTS:%=sim-%) reset-x $(TESTS:%=verilator-%) \
+                pts-model $(PTS_TESTS:%=sim-pts-%) $(PTS_TESTS:%=verilator-pts-%) \
                 $(if $(wildcard $(PCAP_CHECK)),pcaps)
 
 # ============================================================================
@@ -136,9 +154,12 @@ endef
 lint:
 	verilator --lint-only -Wall $(LINT_WAIVERS) -F $(RTL_LIST) --top-module $(TOP)
 	slang -Werror -F $(RTL_LIST) --top $(TOP)
+	verilator --lint-only -Wall $(LINT_WAIVERS) -F $(PTS_RTL_LIST) --top-module $(PTS_TOP)
+	slang -Werror -F $(PTS_RTL_LIST) --top $(PTS_TOP)
 
 elab:
 	$(call elab_check,$(TOP),$(RTL_LIST))
+	$(call elab_check,$(PTS_TOP),$(PTS_RTL_LIST))
 
 # ============================================================================
 # Tests
@@ -162,15 +183,23 @@ $(STATUS)/tools:
 	done;                                                                                  \
 	if [ -n "$$missing" ]; then echo "FAIL missing:$$missing"; else echo PASS; fi > $@
 
+# $(call check_test_list,LIST) prints the verdict of a test list
+define check_test_list
+if [ ! -f $(1) ]; then echo "FAIL $(1) is missing"; else                              \
+  awk '{ sub(/#.*/, "") } NF == 0 { next }                                             \
+       !($(TEST_LINE)) || seen[$$1 " " $$2]++ { bad = bad " " NR }                     \
+       { count++ }                                                                     \
+       END { if (bad != "") print "FAIL bad lines:" bad;                               \
+             else if (count == 0) print "FAIL no test listed";                         \
+             else print "PASS" }' $(1);                                                \
+fi
+endef
+
 $(STATUS)/test-list:
-	@if [ ! -f $(TEST_LIST) ]; then echo "FAIL $(TEST_LIST) is missing"; else              \
-	  awk '{ sub(/#.*/, "") } NF == 0 { next }                                             \
-	       !($(TEST_LINE)) || seen[$$1 " " $$2]++ { bad = bad " " NR }                     \
-	       { count++ }                                                                     \
-	       END { if (bad != "") print "FAIL bad lines:" bad;                               \
-	             else if (count == 0) print "FAIL no test listed";                         \
-	             else print "PASS" }' $(TEST_LIST);                                        \
-	fi > $@
+	@$(call check_test_list,$(TEST_LIST)) > $@
+
+$(STATUS)/pts-test-list:
+	@$(call check_test_list,$(PTS_TEST_LIST)) > $@
 
 $(STATUS)/unit-list:
 	@echo $(if $(UNITS),PASS,"FAIL no unit testbench in dv/unit") > $@
@@ -184,9 +213,28 @@ $(STATUS)/sim-%:
 	@mkdir -p $(OUT)/sim/$*
 	@$(call run_sim,sim-$*,$(call sim_run,$(TB_LIST),$(TB_TOP),$(call test_seed,$*),$(call test_args,$*,sim)))
 
-# Self-test of the C reference model
+# Self-tests of the C reference models
 $(STATUS)/model:
 	@$(call run_sim,model,$(MAKE) --no-print-directory -C dv/model BUILD=$(abspath $(BUILD))/model test)
+
+$(STATUS)/pts-model:
+	@$(call run_sim,pts-model,$(MAKE) --no-print-directory -C dv/pts/model BUILD=$(abspath $(BUILD))/pts-model test)
+
+# PCS timestamp unit tests, in the simulator and in Verilator
+$(STATUS)/sim-pts-%:
+	@mkdir -p $(OUT)/sim-pts/$*
+	@$(call run_sim,sim-pts-$*,$(call sim_run,$(PTS_TB_LIST),$(PTS_TB_TOP),$(call test_seed,$*),$(call test_args,$*,sim-pts)))
+
+$(STATUS)/verilator-pts-%: $(PTS_VLT_BIN)
+	@mkdir -p $(OUT)/verilator-pts/$*
+	@$(call run_sim,verilator-pts-$*,$(PTS_VLT_BIN) +verilator+seed+$(call test_seed,$*) +verilator+rand+reset+2 $(call test_args,$*,verilator-pts))
+
+.PHONY: $(PTS_VLT_BIN)
+$(PTS_VLT_BIN):
+	@rm -f $@
+	@verilator $(VLT_FLAGS) -j $(JOBS) -F $(PTS_TB_LIST) --top-module $(PTS_TB_TOP) \
+	  --Mdir $(PTS_VLT_DIR) -o $(PTS_TB_TOP) > $(LOGS)/verilator-pts-build.log 2>&1 \
+	  || { echo "Verilator build failed, see $(LOGS)/verilator-pts-build.log"; exit 1; }
 
 # Reset from X, in the simulator with every register left at X
 $(STATUS)/reset-x:
@@ -219,9 +267,21 @@ synth:
 	@for lib in $(SLOW_LIBS); do test -f $$lib || { echo "synth: $$lib is missing"; exit 1; }; done
 	@rm -rf $(SYNTH_DIR)
 	@mkdir -p $(SYNTH_DIR)
-	@$(call synth_run,$(TOP),$(SDC),$(SYNTH_DIR),$(SLOW_LIBS),$(DONT_USE),$(RTL_DIR),$(RTL_SOURCES)) \
+	@$(call synth_run,$(TOP),$(SDC),$(SYNTH_DIR),$(SLOW_LIBS),$(DONT_USE),$(RTL_DIR),$(RTL_SOURCES),rst_ni) \
 	  || { tail -n 20 $(SYNTH_DIR)/synth.log; echo "synth: failed, see $(SYNTH_DIR)"; exit 1; }
 	@sed 's/^/synth: /' $(SYNTH_DIR)/summary.txt
+
+# The PCS timestamp unit, all three clocks at 2.56 ns
+PTS_SYNTH_DIR := $(BUILD)/synth-pts
+
+.PHONY: synth-pts
+synth-pts:
+	@for lib in $(SLOW_LIBS); do test -f $$lib || { echo "synth-pts: $$lib is missing"; exit 1; }; done
+	@rm -rf $(PTS_SYNTH_DIR)
+	@mkdir -p $(PTS_SYNTH_DIR)
+	@$(call synth_run,$(PTS_TOP),$(PTS_SDC),$(PTS_SYNTH_DIR),$(SLOW_LIBS),$(DONT_USE),$(RTL_DIR),$(PTS_SOURCES),tx_rst_ni rx_rst_ni prst_ni) \
+	  || { tail -n 20 $(PTS_SYNTH_DIR)/synth.log; echo "synth-pts: failed, see $(PTS_SYNTH_DIR)"; exit 1; }
+	@sed 's/^/synth-pts: /' $(PTS_SYNTH_DIR)/summary.txt
 
 # ============================================================================
 # Gate-level simulation
@@ -384,7 +444,7 @@ COV_FLAGS    := $(VLT_FLAGS) --coverage-line --coverage-user
 COV_SCRIPT   := dv/scripts/coverage.py
 COV_WAIVERS  := dv/coverage_waivers.txt
 COV_MIN      := 90
-COV_RUNS     := $(TESTS:%=cov-test-%) $(UNITS:%=cov-unit-%)
+COV_RUNS     := $(TESTS:%=cov-test-%) $(TC_UNITS:%=cov-unit-%)
 COV_BIN      := $(COV_DIR)/top/tb
 
 # These testbenches force registers to plant residue and counter faults, which

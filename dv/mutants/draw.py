@@ -15,34 +15,73 @@ from pathlib import Path
 # ============================================================================
 # Draw settings
 # ============================================================================
-SEED = "kamet-tc mutants"
 PER_CLASS = 15
 SOURCE_BYTES = 1 << 20
 
 ROOT = Path(__file__).resolve().parents[2]
-TABLE = ROOT / "dv" / "mutants" / "mutants.csv"
-FILE_LIST = ROOT / "rtl" / "kt_tc.f"
 COLUMNS = ["id", "file", "line", "unit", "class", "operator", "old", "new", "test", "waiver"]
 HEADER = ("# Deliberate test bugs for mutation testing, drawn by draw.py. Each row is "
           "applied to a copy of the tree, never to rtl/ itself (see README.rst).")
 
-TOP = "kt_tc_top"
-TOP_TEST = "e2e_smoke-1"
-UNITS = {
-    "kt_hdr_parser.sv":     ("parser",        "dv/unit/kt_hdr_parser"),
-    "kt_ingress_tagger.sv": ("tagger",        "dv/unit/kt_ingress_tagger"),
-    "kt_egress_admit.sv":   ("admit",         "dv/unit/kt_egress_admit"),
-    "kt_residence.sv":      ("residence",     "dv/unit/kt_residence"),
-    "kt_mul_signed.sv":     ("mul",           "dv/unit/kt_mul_signed"),
-    "kt_residue_check.sv":  ("residue_check", "dv/unit/kt_mul_signed"),
-    "kt_delay_line.sv":     ("delay_line",    "dv/unit/kt_delay_line"),
-    "kt_corr_adder.sv":     ("adder",         "dv/unit/kt_corr_adder"),
-    "kt_csum_repair.sv":    ("csum",          "dv/unit/kt_csum_repair"),
-    "kt_lane_editor.sv":    ("editor",        TOP_TEST),
-    "kt_apb_regs.sv":       ("regs",          "dv/unit/kt_apb_regs"),
-    "kt_tc_top.sv":         ("top",           TOP_TEST),
+# Each block has its own table, file list, top level and unit tests. A test
+# is a unit testbench folder or NAME-SEED of a top-level test list, with the
+# prefix "pts:" for the PCS timestamp unit.
+BLOCKS = {
+    "tc": {
+        "seed": "kamet-tc mutants",
+        "table": "mutants.csv",
+        "file_list": "kt_tc.f",
+        "top": "kt_tc_top",
+        "skipped": {"kt_pkg.sv"},
+        "units": {
+            "kt_hdr_parser.sv":     ("parser",        "dv/unit/kt_hdr_parser"),
+            "kt_ingress_tagger.sv": ("tagger",        "dv/unit/kt_ingress_tagger"),
+            "kt_egress_admit.sv":   ("admit",         "dv/unit/kt_egress_admit"),
+            "kt_residence.sv":      ("residence",     "dv/unit/kt_residence"),
+            "kt_mul_signed.sv":     ("mul",           "dv/unit/kt_mul_signed"),
+            "kt_residue_check.sv":  ("residue_check", "dv/unit/kt_mul_signed"),
+            "kt_delay_line.sv":     ("delay_line",    "dv/unit/kt_delay_line"),
+            "kt_corr_adder.sv":     ("adder",         "dv/unit/kt_corr_adder"),
+            "kt_csum_repair.sv":    ("csum",          "dv/unit/kt_csum_repair"),
+            "kt_lane_editor.sv":    ("editor",        "e2e_smoke-1"),
+            "kt_apb_regs.sv":       ("regs",          "dv/unit/kt_apb_regs"),
+            "kt_tc_top.sv":         ("top",           "e2e_smoke-1"),
+        },
+    },
+    "pts": {
+        "seed": "kamet-pts mutants",
+        "table": "pts_mutants.csv",
+        "file_list": "kt_pts.f",
+        "top": "kt_pts_top",
+        "skipped": {"kt_pts_pkg.sv"},
+        "units": {
+            "kt_cdc_sync.sv":          ("cdc",         "dv/unit/kt_cdc_mirror"),
+            "kt_cdc_reset_sync.sv":    ("cdc",         "dv/unit/kt_cdc_mirror"),
+            "kt_cdc_mirror.sv":        ("mirror",      "dv/unit/kt_cdc_mirror"),
+            "kt_pts_descrambler.sv":   ("descrambler", "pts:accuracy_tx-1"),
+            "kt_pts_slot_tracker.sv":  ("tracker",     "pts:marks-1"),
+            "kt_pts_start_detect.sv":  ("start",       "pts:line_rate-1"),
+            "kt_pts_stamp_calc.sv":    ("stamp",       "dv/unit/kt_pts_stamp_calc"),
+            "kt_pts_channel.sv":       ("channel",     "pts:accuracy_rx-1"),
+            "kt_pts_regs.sv":          ("regs",        "pts:registers-1"),
+            "kt_pts_top.sv":           ("top",         "pts:accuracy_tx-1"),
+        },
+    },
 }
-SKIPPED_FILES = {"kt_pkg.sv"}
+
+
+def select_block(name):
+    global SEED, TABLE, FILE_LIST, TOP, UNITS, SKIPPED_FILES
+    block = BLOCKS[name]
+    SEED = block["seed"]
+    TABLE = ROOT / "dv" / "mutants" / block["table"]
+    FILE_LIST = ROOT / "rtl" / block["file_list"]
+    TOP = block["top"]
+    UNITS = block["units"]
+    SKIPPED_FILES = block["skipped"]
+
+
+select_block("tc")
 
 # An assignment is control logic when a word of its target names a flag,
 # handshake, state, counter or pointer, and datapath otherwise. Conditions
@@ -484,7 +523,10 @@ def main():
     parser.add_argument("--add", nargs=2, metavar=("CLASS", "COUNT"),
                         help="append COUNT rows of CLASS (control or data) to the table")
     parser.add_argument("--list", action="store_true", help="print the candidate lines only")
+    parser.add_argument("--block", choices=sorted(BLOCKS), default="tc",
+                        help="block whose table is drawn")
     args = parser.parse_args()
+    select_block(args.block)
 
     lines = pool()
     if args.list:

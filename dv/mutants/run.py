@@ -29,16 +29,22 @@ def read_table(path):
         return list(csv.DictReader(line for line in handle if not line.startswith("#")))
 
 
+# Top-level testbenches by test prefix
+TESTBENCHES = {"": ("dv/tb/tb.f", "tb_top"), "pts": ("dv/pts/tb/tb.f", "tb_pts_top")}
+
+
 def test_command(template, test, seed, out_dir):
     if test.startswith("dv/unit/"):
         name = Path(test).name
         fields = {"@LIST@": f"{test}/tb.f", "@TOP@": f"tb_{name}", "@SEED@": seed,
                   "@ARGS@": f"+SEED={seed}"}
     else:
+        prefix, _, test = test.rpartition(":")
         name, _, test_seed = test.rpartition("-")
-        if not name or not test_seed.isdigit():
+        if prefix not in TESTBENCHES or not name or not test_seed.isdigit():
             return None
-        fields = {"@LIST@": "dv/tb/tb.f", "@TOP@": "tb_top", "@SEED@": test_seed,
+        tb_list, tb_top = TESTBENCHES[prefix]
+        fields = {"@LIST@": tb_list, "@TOP@": tb_top, "@SEED@": test_seed,
                   "@ARGS@": f"+TEST={name} +SEED={test_seed} +OUT_DIR={out_dir}"}
     for key, value in fields.items():
         template = template.replace(key, value)
@@ -199,6 +205,8 @@ def main():
     parser.add_argument("--check", action="store_true",
                         help="check the rows and the unmutated tests, and run no mutant")
     parser.add_argument("--keep", action="store_true", help="keep the mutated copies")
+    parser.add_argument("--units", default="",
+                        help="comma-separated units whose rows run, every unit if empty")
     args = parser.parse_args()
     args.out = args.out.resolve()
 
@@ -216,7 +224,14 @@ def main():
     unknown = set(args.ids) - {row["id"] for row in rows}
     if unknown:
         sys.exit(f"mutants: no row {' '.join(sorted(unknown))}")
-    selected = [row for row in rows if not args.ids or row["id"] in args.ids]
+    units = {unit for unit in args.units.split(",") if unit}
+    unknown_units = units - {row["unit"] for row in rows}
+    if unknown_units:
+        sys.exit(f"mutants: no row of unit {' '.join(sorted(unknown_units))}")
+    selected = [row for row in rows if (not args.ids or row["id"] in args.ids)
+                and (not units or row["unit"] in units)]
+    if not selected:
+        sys.exit("mutants: no row selected")
     args.out.mkdir(parents=True, exist_ok=True)
     passed = failed = 0
 
