@@ -29,7 +29,9 @@ module kt_pts_stamp_calc
   localparam int unsigned TERM_W    = KT_PTS_TERM_W;
   localparam int unsigned OFFSET_W  = KT_PTS_OFFSET_W;
   localparam int unsigned UI_TERM_W = KT_PTS_PROD_W - KT_PTS_FRAC_W;
-  localparam int unsigned TOP_W     = OFFSET_W - HALF_W;   // offset bits above the low half
+
+  localparam int unsigned NEIGHBOURS    = 5;                 // high half -2 to +2
+  localparam int          NEIGHBOUR_LOW = 2;
 
   localparam logic signed [KT_PTS_UI_W:0] UI = $signed({1'b0, KT_PTS_UI});
   // verilog_format: on
@@ -223,9 +225,16 @@ module kt_pts_stamp_calc
   assign offset  = OFFSET_W'(ui_term) + OFFSET_W'(s7_term_q)
                  + OFFSET_W'(s7_product_q[KT_PTS_FRAC_W-1]);
 
+  // The high half of the time only ever moves by -2 to +2, so its neighbours
+  // are formed here, off the offset's path, and the later stages only select.
+  logic [HALF_W-1:0] time_high;
+
+  assign time_high = s7_time_q[KT_PTS_TIME_W-1:HALF_W];
+
   logic                              s8_valid_q;
   logic signed   [     OFFSET_W-1:0] s8_offset_q;
-  logic          [KT_PTS_TIME_W-1:0] s8_time_q;
+  logic          [       HALF_W-1:0] s8_time_low_q;
+  logic          [       HALF_W-1:0] s8_high_q      [NEIGHBOURS];
   kt_pts_flags_t                     s8_flags_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -237,23 +246,57 @@ module kt_pts_stamp_calc
   end
 
   always_ff @(posedge clk_i) begin
-    s8_offset_q <= offset;
-    s8_time_q   <= s7_time_q;
-    s8_flags_q  <= s7_flags_q;
+    s8_offset_q   <= offset;
+    s8_time_low_q <= s7_time_q[HALF_W-1:0];
+    s8_flags_q    <= s7_flags_q;
+    for (int k = 0; k < NEIGHBOURS; k++) begin
+      s8_high_q[k] <= time_high + HALF_W'(k - NEIGHBOUR_LOW);
+    end
   end
 
   // ==========================================================================
-  // Stage 9: low half of the time add
+  // Stage 9: low half of the time add, high half for both carries
   // ==========================================================================
-  logic [HALF_W:0] low_sum;
+  // The offset above the low half is -2 to +1, so the high half is selected
+  // from the precomputed neighbours for a carry of 0 and of 1, and the last
+  // stage only picks one. A ripple chain through the offset's sign missed the
+  // clock in the router's timing.
+  logic [         HALF_W:0] low_sum;
+  logic [OFFSET_W-HALF_W-1:0] offset_top;
+  logic [       HALF_W-1:0] high_sum_0;
+  logic [       HALF_W-1:0] high_sum_1;
 
-  assign low_sum = {1'b0, s8_time_q[HALF_W-1:0]} + {1'b0, s8_offset_q[HALF_W-1:0]};
+  assign low_sum    = {1'b0, s8_time_low_q} + {1'b0, s8_offset_q[HALF_W-1:0]};
+  assign offset_top = s8_offset_q[OFFSET_W-1:HALF_W];
+
+  always_comb begin
+    high_sum_0 = s8_high_q[NEIGHBOUR_LOW];
+    high_sum_1 = s8_high_q[NEIGHBOUR_LOW+1];
+    unique case (offset_top)
+      2'b10: begin
+        high_sum_0 = s8_high_q[NEIGHBOUR_LOW-2];
+        high_sum_1 = s8_high_q[NEIGHBOUR_LOW-1];
+      end
+      2'b11: begin
+        high_sum_0 = s8_high_q[NEIGHBOUR_LOW-1];
+        high_sum_1 = s8_high_q[NEIGHBOUR_LOW];
+      end
+      2'b00: begin
+        high_sum_0 = s8_high_q[NEIGHBOUR_LOW];
+        high_sum_1 = s8_high_q[NEIGHBOUR_LOW+1];
+      end
+      default: begin
+        high_sum_0 = s8_high_q[NEIGHBOUR_LOW+1];
+        high_sum_1 = s8_high_q[NEIGHBOUR_LOW+2];
+      end
+    endcase
+  end
 
   logic                       s9_valid_q;
   logic          [HALF_W-1:0] s9_low_q;
   logic                       s9_carry_q;
-  logic          [HALF_W-1:0] s9_time_high_q;
-  logic          [ TOP_W-1:0] s9_offset_top_q;
+  logic          [HALF_W-1:0] s9_high_0_q;
+  logic          [HALF_W-1:0] s9_high_1_q;
   kt_pts_flags_t              s9_flags_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -265,21 +308,19 @@ module kt_pts_stamp_calc
   end
 
   always_ff @(posedge clk_i) begin
-    s9_low_q        <= low_sum[HALF_W-1:0];
-    s9_carry_q      <= low_sum[HALF_W];
-    s9_time_high_q  <= s8_time_q[KT_PTS_TIME_W-1:HALF_W];
-    s9_offset_top_q <= s8_offset_q[OFFSET_W-1:HALF_W];
-    s9_flags_q      <= s8_flags_q;
+    s9_low_q    <= low_sum[HALF_W-1:0];
+    s9_carry_q  <= low_sum[HALF_W];
+    s9_high_0_q <= high_sum_0;
+    s9_high_1_q <= high_sum_1;
+    s9_flags_q  <= s8_flags_q;
   end
 
   // ==========================================================================
-  // Stage 10: high half, stamp register
+  // Stage 10: carry select, stamp register
   // ==========================================================================
-  logic [HALF_W-1:0] offset_high;
   logic [HALF_W-1:0] high_sum;
 
-  assign offset_high = HALF_W'($signed(s9_offset_top_q));
-  assign high_sum    = s9_time_high_q + offset_high + HALF_W'(s9_carry_q);
+  assign high_sum = s9_carry_q ? s9_high_1_q : s9_high_0_q;
 
   logic                              stamp_valid_q;
   logic          [KT_PTS_TIME_W-1:0] stamp_q;
