@@ -1180,6 +1180,14 @@ are exact. The class of that first slot is taken
 from its descrambled type as it is. A stamp whose start block is that first
 slot is flagged unlocked when ``BYPASS`` is clear.
 
+With ``BYPASS`` clear, a start block is therefore recognized only if it is
+not the first valid slot after a restart. While alignment valid stays low,
+every valid slot after the first one of the stretch is such a slot. A start
+block there is read from a payload that is not exact, so it is missed unless
+that payload happens to carry a start type, in which case its stamp is
+flagged unlocked. This holds on transmit too, where section 15.2 otherwise
+stamps every start block.
+
 17 Slot tracking
 ================
 
