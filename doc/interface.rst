@@ -549,18 +549,125 @@ points are listed below.
 Each counter increments at most once per frame. A mismatch at any check point
 stomps the frame if it is edited. It never changes a frame that is not edited.
 Without an upset, no check fails, and a frame whose residence is out of range
-is never counted at the product, delta or correction check point. The delta
-check of a frame runs until the cycle before its last beat appears on the MAC
-transmit port.
+is never counted at the product, delta or correction check point.
+
+The check points that count a single-bit upset of a register of section 10
+follow from the cycles in which the register is written and read. Cycles are
+counted from the admission cycle ``a`` of the frame. ``n`` is the number of
+beats of the frame, ``c`` its correction beat (section 4) and ``s`` the larger
+of ``c + 2`` and 8. The residence is checked and the range decided in
+``a + 2``. The delta is held from ``a + 8``, and the adder reads bits 31:0 of
+the delta of the frame's mode (``delta_sync`` in peer-to-peer mode,
+``delta_e2e`` otherwise) in ``a + s`` and bits 63:32 in ``a + s + 1``. The
+delta check runs from ``a + 8`` up to its last cycle ``e``, which is
+``a + n + 8``, the cycle before the last beat appears on the MAC transmit
+port. When the next frame is admitted in ``a + n``, straight after the last
+beat, its delta replaces this one at the end of ``a + n + 7``, and ``e`` is
+``a + n + 7``.
+
+The counters of an upset of an edited frame are listed below, with the
+registers named as in section 10 without their instance path. An upset in
+any other cycle before the register is written for the next frame is counted
+nowhere, and the frame leaves as it would without the upset.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 12 22 36
+
+   * - Register
+     - Bits
+     - Upset in
+     - Counted in
+   * - ``residence_q``
+     - 0 to 35
+     - ``a + 2``
+     - ``RES_ERR_RESIDENCE``, and the checks of note 1
+   * - ``residence_q``
+     - 0 to 35
+     - ``a + 3`` to ``a + 7``
+     - ``RES_ERR_DELTA``, ``RES_ERR_CORRECTION``
+   * - ``residence_q``
+     - 36 to 39
+     - ``a + 2``
+     - ``RES_ERR_RESIDENCE`` (frame out of range)
+   * - ``high_diff_q``
+     - 24
+     - ``a + 2``
+     - ``RES_ERR_RESIDENCE``, and the checks of note 1
+   * - ``high_diff_q``
+     - 0 to 23
+     - ``a + 2``
+     - ``RES_ERR_RESIDENCE`` (frame out of range)
+   * - ``low_carry_q``
+     - 0, 1
+     - ``a + 2``
+     - ``RES_ERR_RESIDENCE`` (frame out of range)
+   * - ``op_res_q``, ``op_rr_q``
+     - all
+     - ``a + 3``
+     - ``RES_ERR_PRODUCT``, ``RES_ERR_DELTA``, ``RES_ERR_CORRECTION``, none
+       when the other operand is 0 modulo 651
+   * - ``product_q``
+     - all
+     - ``a + 6``
+     - ``RES_ERR_PRODUCT``, ``RES_ERR_DELTA``, ``RES_ERR_CORRECTION``
+   * - ``scaled_q``
+     - all
+     - ``a + 7``
+     - ``RES_ERR_DELTA``, ``RES_ERR_CORRECTION``
+   * - Delta of the frame's mode
+     - 0 to 31
+     - ``a + 8`` to ``a + s``
+     - ``RES_ERR_DELTA``, ``RES_ERR_CORRECTION``
+   * - Delta of the frame's mode
+     - 0 to 31
+     - ``a + s + 1`` to ``e``
+     - ``RES_ERR_DELTA``
+   * - Delta of the frame's mode
+     - 32 to 63
+     - ``a + 8`` to ``a + s + 1``
+     - ``RES_ERR_DELTA``, ``RES_ERR_CORRECTION``
+   * - Delta of the frame's mode
+     - 32 to 63
+     - ``a + s + 2`` to ``e``
+     - ``RES_ERR_DELTA``
+   * - The other delta
+     - all
+     - ``a + 8`` to ``e``
+     - ``RES_ERR_DELTA``
+   * - ``sum_q``
+     - 0 to 31
+     - ``a + s + 1`` to ``a + c + 9``
+     - ``RES_ERR_CORRECTION``
+   * - ``sum_q``
+     - 32 to 64
+     - ``a + s + 2`` to ``a + c + 9``
+     - ``RES_ERR_CORRECTION``
+
+Note 1: an upset in ``a + 2`` that leaves the frame in range moves the
+residence seen by the multiplier or by its prediction by a power of two, or
+by 2\ :sup:`64` for bit 24 of ``high_diff_q``, which changes the wrap of the
+time bus. It is counted in ``RES_ERR_PRODUCT`` unless ``RATE_RATIO`` (signed,
+sampled at admission) is 0 modulo 651, and in ``RES_ERR_DELTA`` and
+``RES_ERR_CORRECTION`` unless ``RATE_RATIO + 2^41`` is 0 modulo 651.
 
 The residence check covers the whole residence, so it also guards the range
-decision, which is taken from the residence register. An upset of bits 36 to 39
-of that register in the cycle of the decision moves the frame across the range
-limit and is counted in ``RES_ERR_RESIDENCE`` in either direction. A frame
-that then looks out of range is not edited and, if it is a corrected frame, is
-stomped and counted in ``RANGE_ERR``, and the product, delta and correction
-checks do not count it. A frame that then looks in range is edited, stomped
-and counted in ``CORRECTED``, and not in ``RANGE_ERR``.
+decision. An upset in ``a + 2`` of bits 36 to 39 of ``residence_q``, of bits 0
+to 23 of ``high_diff_q`` or of ``low_carry_q`` moves a frame in range out of
+range, and an upset of residence bits 36 to 39 can move a frame into range.
+Either way the upset is counted in ``RES_ERR_RESIDENCE``. A frame that then
+looks out of range is not edited and, if it is a corrected frame, is stomped
+and counted in ``RANGE_ERR``, and the product, delta and correction checks do
+not count it. A frame that then looks in range is edited, stomped, counted in
+``CORRECTED`` and not in ``RANGE_ERR``, and counted at the other check points
+as in note 1.
+
+A frame that is not edited is counted by the same rule, except that the
+correction check never counts it. A frame whose old correctionField is
+0x7FFF_FFFF_FFFF_FFFF keeps it, so only an upset of ``sum_q`` is counted in
+``RES_ERR_CORRECTION`` for it. ``SATURATED`` counts the sum as it stands in
+``a + s + 2``, so an upset that changes the sum up to that cycle can add or
+remove a saturation count.
 
 6.7 Fabric errors
 -----------------
@@ -823,9 +930,15 @@ instance path below ``kt_tc_top``.
    * - ``u_adder.sum_q``
      - 65
      - Sum of the old correctionField and the delta
+   * - ``u_residence.high_diff_q``
+     - 25
+     - Departure minus ingress time above bit 40, signed
+   * - ``u_residence.low_carry_q``
+     - 2
+     - Signed carry into bit 40 of the low residence sum (-1, 0 or +1)
 
-An upset of any bit of the residence, product, scaled term, delta or sum
-register between
-its write and its last read is detected. An upset of a multiplier operand
-register escapes when the other operand is 0 modulo 651, so about one upset in
-651 escapes with random operands.
+An upset of any bit of the residence, upper difference, low carry, product,
+scaled term, delta or sum register between its write and its last read is
+detected. Section 6.6 gives these cycles and the counters. An upset of a
+multiplier operand register escapes when the other operand is 0 modulo 651,
+so about one upset in 651 escapes with random operands.
