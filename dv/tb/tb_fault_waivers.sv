@@ -10,6 +10,8 @@
 lint_off -rule MULTIDRIVEN -file "*/kt_residence.sv" -match "*'residence_q'"
 lint_off -rule MULTIDRIVEN -file "*/kt_residence.sv" -match "*'scaled_q'"
 lint_off -rule MULTIDRIVEN -file "*/kt_residence.sv" -match "*'hold_q'"
+lint_off -rule MULTIDRIVEN -file "*/kt_residence.sv" -match "*'high_diff_q'"
+lint_off -rule MULTIDRIVEN -file "*/kt_residence.sv" -match "*'low_carry_q'"
 lint_off -rule MULTIDRIVEN -file "*/kt_mul_signed.sv" -match "*'op_res_q'"
 lint_off -rule MULTIDRIVEN -file "*/kt_mul_signed.sv" -match "*'op_rr_q'"
 lint_off -rule MULTIDRIVEN -file "*/kt_mul_signed.sv" -match "*'product_q'"

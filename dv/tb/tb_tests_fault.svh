@@ -13,17 +13,20 @@ localparam int FP_SCALED     = 4;
 localparam int FP_DELTA_E2E  = 5;
 localparam int FP_DELTA_SYNC = 6;
 localparam int FP_SUM        = 7;
-localparam int FP_COUNT      = 8;
+localparam int FP_HIGH_DIFF  = 8;
+localparam int FP_LOW_CARRY  = 9;
+localparam int FP_COUNT      = 10;
 
 localparam int FP_LAYOUTS    = 9;    // encapsulation x tag count
 localparam int FP_OFFSETS    = 32;   // cycles after admission that are tallied
 localparam int FP_MOD        = 651;  // 3 x 7 x 31
 
-localparam int    FP_WIDTH[FP_COUNT] = '{40, 36, 32, 68, 28, 64, 64, 65};
+localparam int    FP_WIDTH[FP_COUNT] = '{40, 36, 32, 68, 28, 64, 64, 65, 25, 2};
 localparam string FP_NAME[FP_COUNT]  = '{
   "u_residence.residence_q", "u_residence.u_mul.op_res_q", "u_residence.u_mul.op_rr_q",
   "u_residence.u_mul.product_q", "u_residence.scaled_q", "u_residence.hold_q.delta_e2e",
-  "u_residence.hold_q.delta_sync", "u_adder.sum_q"
+  "u_residence.hold_q.delta_sync", "u_adder.sum_q", "u_residence.high_diff_q",
+  "u_residence.low_carry_q"
 };
 
 // Residue counters, in the order of the check points
@@ -31,19 +34,25 @@ localparam int FP_CHECKS               = 4;
 localparam int FP_CHECK_CNT[FP_CHECKS] = '{CNT_RES_ERR_RESIDENCE, CNT_RES_ERR_PRODUCT,
                                            CNT_RES_ERR_DELTA, CNT_RES_ERR_CORRECTION};
 
-// Check points that may own an upset of each register, one bit per check
-// point. The residence feeds both the product and the delta, and the held
-// delta both the delta check and the sum, so either may see those upsets.
-localparam logic [3:0] FP_ACCEPT[FP_COUNT] = '{
-  4'b0101, 4'b0010, 4'b0010, 4'b0010, 4'b0100, 4'b1100, 4'b1100, 4'b1000
-};
-
 // Registers read after the delta is formed, at admission + 7
-localparam bit FP_LATE[FP_COUNT] = '{0, 0, 0, 0, 0, 1, 1, 1};
+localparam bit FP_LATE[FP_COUNT] = '{0, 0, 0, 0, 0, 1, 1, 1, 0, 0};
 
 // The delta check runs until the last beat leaves, so the upset window of the
 // held delta ends there. The sum window ends as the correction leaves.
-localparam bit FP_HELD[FP_COUNT] = '{0, 0, 0, 0, 0, 1, 1, 0};
+localparam bit FP_HELD[FP_COUNT] = '{0, 0, 0, 0, 0, 1, 1, 0, 0, 0};
+
+// Read in the cycle of the range decision only
+localparam bit FP_UPPER[FP_COUNT] = '{0, 0, 0, 0, 0, 0, 0, 0, 1, 1};
+
+// Cycles after admission
+localparam int FP_DECISION   = 2;  // range decision and residence check
+localparam int FP_OPERANDS   = 3;  // multiplier operands
+localparam int FP_PRODUCT_AT = 6;  // product check and rounding
+localparam int FP_FORMED     = 7;  // delta formed
+localparam int FP_HELD_AT    = 8;  // delta held
+
+// Low carry values of the directed upsets of the upper difference
+localparam int FP_CARRIES = 3;
 
 // Residence bits that decide the range
 localparam int FP_RANGE_LO = 36;
@@ -80,9 +89,10 @@ class fi_job;
   bit              exact;          // left as the model's frame without the upset
   bit              moved_out;      // range decision moved out of range by the upset
   bit              moved_in;
-  int unsigned     count_lo[NUM_COUNTERS];
-  int unsigned     count_hi[NUM_COUNTERS];
-  logic [3:0]      count_one;      // residue counters of which one must move
+  int unsigned     count[NUM_COUNTERS];
+  logic [3:0]      counted;        // residue counters that moved, frames sent alone
+  bit              has_next;
+  longint unsigned next_admit;     // admission of the frame behind
   int              first_seen[FP_COUNT];
   int              held_until[FP_COUNT];
 
@@ -108,11 +118,10 @@ class fi_job;
     exact        = 1'b0;
     moved_out    = 1'b0;
     moved_in     = 1'b0;
-    count_one    = 4'd0;
-    foreach (count_lo[i]) begin
-      count_lo[i] = 0;
-      count_hi[i] = 0;
-    end
+    counted      = 4'd0;
+    has_next     = 1'b0;
+    next_admit   = 0;
+    foreach (count[i]) count[i] = 0;
     beats        = f.beats();
     ps           = tb_parse(f.data);
     // a frame without a correctionField gets the window of an untagged L2 frame
@@ -136,8 +145,12 @@ logic [67:0] fi_product_v;
 logic [27:0] fi_scaled_v;
 kt_hold_t    fi_hold_v;
 logic [64:0] fi_sum_v;
+logic [24:0] fi_high_diff_v;
+logic [1:0]  fi_low_carry_v;
+bit          fi_carry_assert_off;
 
 fi_job       fi_plans[$];
+fi_job       fi_previous;
 fi_job       fi_active[$];
 int unsigned fi_admitted;
 bit          fi_running;
@@ -160,6 +173,11 @@ int unsigned fi_moved_out[FP_COUNT];
 int unsigned fi_moved_in[FP_COUNT];
 int unsigned fi_after[FP_COUNT];
 
+// Upsets of the upper difference and the low carry in the decision cycle, by
+// bit and carry
+int unsigned fi_upper_upsets[FP_COUNT][25][FP_CARRIES];
+int unsigned fi_upper_detected[FP_COUNT][25][FP_CARRIES];
+
 // Frames checked here, for the totals of the range test
 int unsigned fi_frames_range;
 int unsigned fi_frames_stomped;
@@ -181,6 +199,8 @@ function automatic logic [67:0] fi_read(input int point);
     FP_SCALED:     return 68'(u_dut.u_residence.scaled_q);
     FP_DELTA_E2E:  return 68'(u_dut.u_residence.hold_q.delta_e2e);
     FP_DELTA_SYNC: return 68'(u_dut.u_residence.hold_q.delta_sync);
+    FP_HIGH_DIFF:  return 68'(u_dut.u_residence.high_diff_q);
+    FP_LOW_CARRY:  return 68'(u_dut.u_residence.low_carry_q);
     default:       return 68'(u_dut.u_adder.sum_q);
   endcase
 endfunction
@@ -221,6 +241,23 @@ task automatic fi_flip(input int point, input int bit_index);
       force u_dut.u_residence.hold_q = fi_hold_v;
       release u_dut.u_residence.hold_q;
     end
+    FP_HIGH_DIFF: begin
+      fi_high_diff_v = u_dut.u_residence.high_diff_q ^ (25'd1 << bit_index);
+      force u_dut.u_residence.high_diff_q = fi_high_diff_v;
+      release u_dut.u_residence.high_diff_q;
+    end
+    FP_LOW_CARRY: begin
+      // The arithmetic never writes a carry of -2, which an assertion checks
+      // in the decision cycle. The upset may put it there, so that one
+      // assertion is off until the next falling edge.
+      fi_low_carry_v = u_dut.u_residence.low_carry_q ^ (2'd1 << bit_index);
+      if (fi_low_carry_v == 2'b10) begin
+        $assertoff(0, u_dut.u_residence.LowCarryAboveMinusTwo);
+        fi_carry_assert_off = 1'b1;
+      end
+      force u_dut.u_residence.low_carry_q = fi_low_carry_v;
+      release u_dut.u_residence.low_carry_q;
+    end
     default: begin
       fi_sum_v = u_dut.u_adder.sum_q ^ (65'd1 << bit_index);
       force u_dut.u_adder.sum_q = fi_sum_v;
@@ -231,6 +268,18 @@ endtask
 
 function automatic longint unsigned fi_residence(input tb_egr_rec r);
   return r.departure - r.ts + {32'd0, r.latency};
+endfunction
+
+// Departure minus ingress above bit 40, and the signed carry into bit 40 of
+// the low 40 bits plus the latency
+function automatic logic [24:0] fi_high_diff(input tb_egr_rec r);
+  return {1'b0, r.departure[63:40]} - {1'b0, r.ts[63:40]};
+endfunction
+
+function automatic logic [1:0] fi_low_carry(input tb_egr_rec r);
+  logic [41:0] low;
+  low = {2'b00, r.departure[39:0]} - {2'b00, r.ts[39:0]} + {10'd0, r.latency};
+  return low[41:40];
 endfunction
 
 // Content of a register for a frame, from the formulas of the residence and
@@ -263,6 +312,8 @@ function automatic logic [67:0] fi_expected(input tb_egr_rec r, input tb_frame f
     FP_SCALED:     return {40'd0, term[27:0]};
     FP_DELTA_E2E:  return {4'd0, e2e};
     FP_DELTA_SYNC: return {4'd0, sync};
+    FP_HIGH_DIFF:  return {43'd0, fi_high_diff(r)};
+    FP_LOW_CARRY:  return {66'd0, fi_low_carry(r)};
     default:       return {3'd0, sum};
   endcase
 endfunction
@@ -300,7 +351,8 @@ endfunction
 function automatic void fi_window(input fi_job job, output longint unsigned lo,
                                   output longint unsigned hi);
   lo = job.admit + 64'(fi_write[job.point][job.layout]);
-  if (job.point == FP_OP_RES || job.point == FP_OP_RR) hi = lo;
+  if (job.point == FP_SUM && job.bit_index < 32) lo = lo - 64'd1;
+  if (job.point == FP_OP_RES || job.point == FP_OP_RR || FP_UPPER[job.point]) hi = lo;
   else if (FP_HELD[job.point]) hi = job.admit + 64'(job.beats - 1) + 64'(EGR_LAT) - 64'd1;
   else if (FP_LATE[job.point]) hi = job.admit + 64'(job.corr_beat) + 64'(EGR_LAT) - 64'd1;
   else hi = job.admit + 64'(KT_DELTA_CYCLE) - 64'd1;
@@ -319,6 +371,11 @@ function automatic void fi_admit(input tb_egr_rec r);
   job       = fi_plans.pop_front();
   job.rec   = r;
   job.admit = r.admit_cycle;
+  if (fi_previous != null) begin
+    fi_previous.has_next   = 1'b1;
+    fi_previous.next_admit = r.admit_cycle;
+  end
+  fi_previous = job;
   same      = 1'b1;
   for (int i = 0; i < r.data.size() && i < job.frame.data.size(); i++) begin
     if (r.data[i] != job.frame.data[i]) same = 1'b0;
@@ -409,21 +466,166 @@ endfunction
 // ============================================================================
 // Expected outcome of a frame with an upset
 // ============================================================================
-function automatic void fi_expect(input fi_job job, input int index, input int unsigned lo,
-                                  input int unsigned hi);
-  job.count_lo[index] = lo;
-  job.count_hi[index] = hi;
+function automatic void fi_expect(input fi_job job, input int index, input int unsigned count);
+  job.count[index] = count;
 endfunction
 
-// The range decision reads the residence register in its first cycle, so an
-// upset of bits 36 to 39 there puts the frame on the side of the limit that
-// the flipped residence gives. Returns whether the frame left as expected and
-// sets the counter expectations of the job.
+// Cycle in which the adder reads bits 31:0 of the held delta. Bits 63:32 are
+// read one cycle later.
+function automatic int fi_adder_read(input fi_job job);
+  return (job.corr_beat + 2 > FP_HELD_AT) ? job.corr_beat + 2 : FP_HELD_AT;
+endfunction
+
+// First cycle in which the half of the sum that holds the upset bit is written
+function automatic int fi_sum_written(input fi_job job);
+  return fi_adder_read(job) + ((job.bit_index >= 32) ? 2 : 1);
+endfunction
+
+// First cycle after admission in which a register holds the frame's value
+function automatic int fi_rule_write(input fi_job job, input int point);
+  case (point)
+    FP_OP_RES, FP_OP_RR:         return FP_OPERANDS;
+    FP_PRODUCT:                  return FP_PRODUCT_AT;
+    FP_SCALED:                   return FP_FORMED;
+    FP_DELTA_E2E, FP_DELTA_SYNC: return FP_HELD_AT;
+    FP_SUM:                      return fi_adder_read(job) + 2;
+    default:                     return FP_DECISION;
+  endcase
+endfunction
+
+// Last cycle of the delta check, one earlier when the next frame's delta
+// loads before the last beat of this one has left
+function automatic longint unsigned fi_delta_end(input fi_job job);
+  longint unsigned last;
+  last = job.admit + 64'(job.beats) + 64'(EGR_LAT) - 64'd2;
+  if (job.has_next && job.next_admit + 64'(FP_FORMED) < last) last = job.next_admit + 64'(FP_FORMED);
+  return last;
+endfunction
+
+function automatic bit fi_zero_mod(input longint signed value);
+  return (value % 64'sd651) == 0;
+endfunction
+
+function automatic logic [63:0] fi_old(input tb_egr_rec r);
+  tb_parse_t ps;
+  ps = tb_parse(r.data);
+  return ps.ptp ? get64(r.data, ps.p + 8) : 64'd0;
+endfunction
+
+// Check points that see the upset of an in-range frame, as bits 3:0 in the
+// order of FP_CHECK_CNT, before the range and edit of the frame apply
+function automatic logic [3:0] fi_checks(input fi_job job);
+  int         offset;
+  int         read;
+  bit         rr_zero;
+  bit         scaled_zero;
+  bit         used;
+  bit         keep_max;
+  logic [3:0] checks;
+  offset      = int'(job.at - job.admit);
+  read        = fi_adder_read(job) + ((job.bit_index >= 32) ? 1 : 0);
+  rr_zero     = fi_zero_mod(longint'(signed'(job.rec.rate_ratio)));
+  scaled_zero = fi_zero_mod((64'sd1 <<< 41) + longint'(signed'(job.rec.rate_ratio)));
+  used        = (job.point == FP_DELTA_SYNC) == (job.rec.mode == 2'd2);
+  keep_max    = fi_old(job.rec) == 64'h7FFF_FFFF_FFFF_FFFF;
+  checks      = 4'b0000;
+  case (job.point)
+    FP_RESIDENCE: begin
+      if (offset == FP_DECISION) checks = {!scaled_zero, !scaled_zero, !rr_zero, 1'b1};
+      else if (offset <= FP_FORMED && job.bit_index < 36) checks = 4'b1100;
+    end
+    FP_HIGH_DIFF, FP_LOW_CARRY: begin
+      if (offset == FP_DECISION) checks = {!scaled_zero, !scaled_zero, !rr_zero, 1'b1};
+    end
+    FP_OP_RES, FP_OP_RR: begin
+      if (offset == FP_OPERANDS && !job.escape) checks = 4'b1110;
+    end
+    FP_PRODUCT: begin
+      if (offset == FP_PRODUCT_AT) checks = 4'b1110;
+    end
+    FP_SCALED: begin
+      if (offset == FP_FORMED) checks = 4'b1100;
+    end
+    FP_DELTA_E2E, FP_DELTA_SYNC: begin
+      if (offset >= FP_HELD_AT && job.at <= fi_delta_end(job)) begin
+        checks = (used && offset <= read) ? 4'b1100 : 4'b0100;
+      end
+    end
+    default: begin
+      if (offset >= fi_sum_written(job) && offset <= job.corr_beat + EGR_LAT - 1) checks = 4'b1000;
+    end
+  endcase
+
+  // the sum of an incoming maximum takes the old value, not the delta
+  if (keep_max && job.point != FP_SUM) checks[3] = 1'b0;
+  return checks;
+endfunction
+
+// Sum that the adder forms for the frame with its upset, as held in the
+// first cycle of the sum
+function automatic logic [64:0] fi_sum_seen(input fi_job job);
+  tb_egr_rec          r;
+  int                 offset;
+  int                 k;
+  longint unsigned    res;
+  logic [39:0]        flipped;
+  logic [35:0]        mul_res;
+  logic [35:0]        delta_res;
+  logic [31:0]        rate_ratio;
+  logic signed [67:0] product;
+  logic [27:0]        scaled;
+  logic [63:0]        e2e;
+  logic [63:0]        sync;
+  logic [63:0]        delta;
+  logic [63:0]        old;
+  logic [64:0]        sum;
+  r          = job.rec;
+  offset     = int'(job.at - job.admit);
+  k          = job.bit_index;
+  res        = fi_residence(r);
+  mul_res    = res[35:0];
+  delta_res  = res[35:0];
+  rate_ratio = r.rate_ratio;
+
+  // residence and operands
+  if (job.point == FP_RESIDENCE && offset <= FP_FORMED) begin
+    flipped   = res[39:0] ^ (40'd1 << k);
+    delta_res = flipped[35:0];
+    if (offset == FP_DECISION) mul_res = flipped[35:0];
+  end
+  if (job.point == FP_OP_RES && offset == FP_OPERANDS) mul_res = mul_res ^ (36'd1 << k);
+  if (job.point == FP_OP_RR && offset == FP_OPERANDS) rate_ratio = rate_ratio ^ (32'd1 << k);
+
+  // product, rounded term and delta
+  product = signed'({32'd0, mul_res}) * signed'({{36{rate_ratio[31]}}, rate_ratio});
+  if (job.point == FP_PRODUCT && offset == FP_PRODUCT_AT) product = product ^ (68'sd1 <<< k);
+  scaled = 28'({product[67], product[67:41]} + {27'd0, product[40]});
+  if (job.point == FP_SCALED && offset == FP_FORMED) scaled = scaled ^ (28'd1 << k);
+  e2e  = {28'd0, delta_res} + {{36{scaled[27]}}, scaled};
+  sync = e2e + {24'd0, r.link_delay} + {{32{r.asym[31]}}, r.asym};
+
+  // held delta, as each half is read
+  if (offset >= FP_HELD_AT && offset <= fi_adder_read(job) + ((k >= 32) ? 1 : 0)) begin
+    if (job.point == FP_DELTA_E2E) e2e = e2e ^ (64'd1 << k);
+    if (job.point == FP_DELTA_SYNC) sync = sync ^ (64'd1 << k);
+  end
+  delta = (r.mode == 2'd2) ? sync : e2e;
+
+  old = fi_old(r);
+  if (old == 64'h7FFF_FFFF_FFFF_FFFF) return {1'b0, old};
+  sum = {old[63], old} + {delta[63], delta};
+  if (job.point == FP_SUM && offset >= fi_sum_written(job) && offset <= fi_adder_read(job) + 2) begin
+    sum = sum ^ (65'd1 << k);
+  end
+  return sum;
+endfunction
+
+// Counters and outcome of a frame with an upset, from the counter rule of the
+// residue checks. Returns whether the frame left as expected.
 function automatic bit fi_judge(input fi_job job, input int flags, input bit unchanged,
                                 output string expected);
   tb_parse_t       ps;
   longint unsigned res;
-  longint unsigned seen;
   bit              decision;
   bit              in_range;
   bit              looks_in;
@@ -431,82 +633,56 @@ function automatic bit fi_judge(input fi_job job, input int flags, input bit unc
   bit              complete;
   bit              edit;
   bit              range_stomp;
-  logic [3:0]      applies;
-  ps          = tb_parse(job.rec.data);
-  res         = fi_residence(job.rec);
-  decision    = job.point == FP_RESIDENCE &&
-                job.at == job.admit + 64'(fi_write[FP_RESIDENCE][job.layout]);
-  seen        = decision ? res ^ (64'd1 << job.bit_index) : res;
-  in_range    = res < RES_LIMIT;
-  looks_in    = seen < RES_LIMIT;
-  corrected   = (flags & FLAG_CORRECTED) != 0;
-  complete    = ps.ptp && job.rec.data.size() >= ps.p + 16;
-  edit        = corrected && looks_in && complete;
-  range_stomp = corrected && !looks_in;
+  bit              stomp;
+  logic [64:0]     sum;
+  logic [3:0]      checks;
+  ps        = tb_parse(job.rec.data);
+  res       = fi_residence(job.rec);
+  decision  = job.at == job.admit + 64'(FP_DECISION);
+  in_range  = res < RES_LIMIT;
+  corrected = (flags & FLAG_CORRECTED) != 0;
+  complete  = ps.ptp && job.rec.data.size() >= ps.p + 16;
+
+  // range decision as the upset leaves it
+  looks_in = in_range;
+  if (decision && job.point == FP_RESIDENCE) looks_in = (res ^ (64'd1 << job.bit_index)) < RES_LIMIT;
+  if (decision && FP_UPPER[job.point]) begin
+    if (!in_range) tb_error($sformatf("fault: %s upset in a frame out of range", FP_NAME[job.point]));
+    looks_in = job.point == FP_HIGH_DIFF && job.bit_index == 24;
+  end
+  edit          = corrected && looks_in && complete;
+  range_stomp   = corrected && !looks_in;
   job.moved_out = in_range && !looks_in;
   job.moved_in  = !in_range && looks_in;
 
-  // events of the frame as the block decides it
-  if (edit) fi_expect(job, CNT_CORRECTED, 1, 1);
-  if (corrected && !complete) fi_expect(job, CNT_RUNT, 1, 1);
-  if (range_stomp) fi_expect(job, CNT_RANGE_ERR, 1, 1);
+  // check points of the frame
+  checks = fi_checks(job);
+  if (!looks_in) checks = checks & 4'b0001;
+  if (!edit) checks[3] = 1'b0;
+  for (int c = 0; c < FP_CHECKS; c++) fi_expect(job, FP_CHECK_CNT[c], {31'd0, checks[c]});
 
-  // decision moved across the limit: edited and stomped, or left as taken
-  if (in_range != looks_in) begin
-    fi_expect(job, CNT_RES_ERR_RESIDENCE, 1, 1);
-    job.count_one = 4'b0001;
-    if (looks_in) begin
-      fi_expect(job, CNT_RES_ERR_PRODUCT, 0, 1);
-      fi_expect(job, CNT_RES_ERR_DELTA, 0, 1);
-    end
-    if (edit) begin
-      fi_expect(job, CNT_RES_ERR_CORRECTION, 0, 1);
-      fi_expect(job, CNT_SATURATED, 0, 1);
-      expected = "edited and stomped";
-      return job.stomped;
-    end
-    expected = range_stomp ? "left as taken and stomped" : "left as taken, not stomped";
+  // events of the frame as the block decides it
+  sum = fi_sum_seen(job);
+  if (edit) fi_expect(job, CNT_CORRECTED, 1);
+  if (edit && sum[64] != sum[63]) fi_expect(job, CNT_SATURATED, 1);
+  if (corrected && !complete) fi_expect(job, CNT_RUNT, 1);
+  if (range_stomp) fi_expect(job, CNT_RANGE_ERR, 1);
+
+  stomp = range_stomp || (edit && checks != 4'b0000);
+  if (!edit) begin
+    expected = range_stomp ? "left as taken and stomped for its range" : "left as taken, not stomped";
     return unchanged && job.stomped == range_stomp;
   end
-
-  // frame not edited: as the model gives it, a residue mismatch changes nothing
-  if (!edit) begin
-    applies = looks_in ? 4'b0111 : 4'b0001;
-    if (job.point == FP_RESIDENCE) begin
-      fi_expect(job, CNT_RES_ERR_RESIDENCE, 0, 1);
-      if (looks_in) fi_expect(job, CNT_RES_ERR_DELTA, 0, 1);
-      if (decision) job.count_one = FP_ACCEPT[FP_RESIDENCE] & applies;
-      if (decision && !looks_in) fi_expect(job, CNT_RES_ERR_RESIDENCE, 1, 1);
-    end else begin
-      for (int c = 0; c < FP_CHECKS; c++) begin
-        if (FP_ACCEPT[job.point][c] && applies[c]) fi_expect(job, FP_CHECK_CNT[c], 0, 1);
-      end
-    end
-    expected = range_stomp ? "left as the model gives it, stomped for its range"
-                           : "left as the model gives it, not stomped";
-    return job.exact && job.stomped == range_stomp;
-  end
-
-  // edited frame: stomped and counted, or as without the upset and uncounted
-  if (job.stomped) begin
-    for (int c = 0; c < FP_CHECKS; c++) fi_expect(job, FP_CHECK_CNT[c], 0, 1);
-    job.count_one = FP_ACCEPT[job.point];
-    if (FP_LATE[job.point]) fi_expect(job, CNT_SATURATED, 0, 1);
-  end
-  if ((flags & FLAG_SATURATED) != 0 && !(job.stomped && FP_LATE[job.point])) begin
-    fi_expect(job, CNT_SATURATED, 1, 1);
-  end
-  if (job.stomp_known) begin
-    expected = $sformatf("%s as the other operand %s", fi_state(job.expect_stomp),
-                         fi_operand(job.escape));
-    return job.stomped == job.expect_stomp;
-  end
-  if (FP_HELD[job.point] && !job.after) begin
-    expected = "stomped, the delta check runs until the last beat leaves";
+  if (stomp) begin
+    expected = "edited and stomped";
     return job.stomped;
   end
-  expected = "stomped, or as the model gives it";
-  return job.stomped || job.exact;
+  if (job.escape) begin
+    expected = "not stomped, as the other operand is 0 mod 651";
+    return !job.stomped;
+  end
+  expected = "left as the model gives it, not stomped";
+  return job.exact && !job.stomped;
 endfunction
 
 // Frame taken from the scoreboard: length, bytes, outcome and counters
@@ -577,13 +753,13 @@ function automatic void fi_finish(input fi_job job);
   // counters, unless the caller checks them frame by frame
   if (job.isolated) return;
   for (int i = 0; i < NUM_COUNTERS; i++) begin
-    repeat (job.count_lo[i]) sb.count(i);
-    repeat (job.count_hi[i] - job.count_lo[i]) sb.count_maybe(i);
+    repeat (job.count[i]) sb.count(i);
   end
 endfunction
 
 task automatic fi_step(input fi_job job);
-  int offset;
+  int          offset;
+  logic [67:0] held_mask;
   offset = int'(tb_cycle - job.admit);
   if (job.calibrate) begin
     fi_calibration_step(job, offset);
@@ -594,8 +770,11 @@ task automatic fi_step(input fi_job job);
     if (tb_cycle != job.at) begin
       tb_error($sformatf("fault: injection cycle %0d missed", job.at));
     end else begin
+      // only the low half of the sum is written one cycle ahead of the rest
+      held_mask = '1;
+      if (job.point == FP_SUM && offset < fi_write[FP_SUM][job.layout]) held_mask = 68'hFFFF_FFFF;
       if (job.check_value) begin
-        tb_check(fi_read(job.point) === fi_expected(job.rec, job.frame, job.point),
+        tb_check((fi_read(job.point) & held_mask) === (fi_expected(job.rec, job.frame, job.point) & held_mask),
                  $sformatf("fault: %s is %h at admission + %0d, the frame's value is %h",
                            FP_NAME[job.point], fi_read(job.point), offset,
                            fi_expected(job.rec, job.frame, job.point)));
@@ -625,6 +804,10 @@ endtask
 // process, because Verilator rejects force on a DUT register from a class.
 always @(negedge clk) begin
   fi_job keep[$];
+  if (fi_carry_assert_off) begin
+    $asserton(0, u_dut.u_residence.LowCarryAboveMinusTwo);
+    fi_carry_assert_off = 1'b0;
+  end
   if (fi_running) begin
     if (u_mac_tx.frames_admitted != fi_admitted) begin
       fi_admitted = u_mac_tx.frames_admitted;
@@ -657,6 +840,7 @@ localparam string PAIR_NAME[PAIR_KINDS] = '{
 
 int unsigned pair_upsets[PAIR_KINDS];
 int unsigned pair_stomped[PAIR_KINDS];
+int unsigned pair_corr[PAIR_KINDS];
 int unsigned pair_at[FP_OFFSETS];
 int unsigned pair_stomped_at[FP_OFFSETS];
 int unsigned pair_corr_at[FP_OFFSETS];
@@ -686,6 +870,7 @@ class tb_tests_fault extends tb_stim;
     fi_rng      = new(rng.next64(), 11);
     fi_cfg_rng  = new(rng.next64(), 12);
     fi_stop     = 1'b0;
+    fi_previous = null;
     fi_admitted = u_mac_tx.frames_admitted;
     fi_running  = 1'b1;
   endtask
@@ -762,8 +947,7 @@ class tb_tests_fault extends tb_stim;
   function void fi_check_alone(input fi_job job, input logic [31:0] prev[NUM_COUNTERS],
                                   input logic [31:0] now[NUM_COUNTERS]);
     int unsigned diff[NUM_COUNTERS];
-    int unsigned lo;
-    int unsigned hi;
+    int unsigned want;
     logic [3:0]  moved;
     int          index;
     int          offset;
@@ -777,27 +961,18 @@ class tb_tests_fault extends tb_stim;
     end
     for (int c = 0; c < FP_CHECKS; c++) moved[c] = diff[FP_CHECK_CNT[c]] != 0;
 
-    // the frame is admitted and sent, the rest as judged from its outcome
+    // the frame is admitted and sent, the rest from the counter rule
     problem = "";
     for (int i = 0; i < NUM_COUNTERS; i++) begin
-      lo = job.count_lo[i];
-      hi = job.count_hi[i];
-      if (i == CNT_EGR_FRAMES_IN || i == CNT_EGR_FRAMES_OUT) begin
-        lo = 1;
-        hi = 1;
-      end
-      if (diff[i] < lo || diff[i] > hi) begin
-        problem = {problem, (lo == hi) ? $sformatf(", %s +%0d", COUNTER_NAMES[i], lo)
-                                       : $sformatf(", %s +%0d to +%0d", COUNTER_NAMES[i], lo, hi)};
-      end
-    end
-    if (job.count_one != 4'd0 && (moved & job.count_one) == 4'd0) begin
-      problem = {problem, ", one of the residue counters of its check points"};
+      want = job.count[i];
+      if (i == CNT_EGR_FRAMES_IN || i == CNT_EGR_FRAMES_OUT) want = 1;
+      if (diff[i] != want) problem = {problem, $sformatf(", %s +%0d", COUNTER_NAMES[i], want)};
     end
     tb_check(problem == "",
              $sformatf("fault: %s, %s, counters moved:%s, expected%s", fi_describe(job),
                        fi_state(job.stomped), fi_or_none(seen),
                        problem.substr(1, problem.len() - 1)));
+    job.counted = moved;
 
     index  = {27'd0, job.stomped, moved};
     offset = int'(job.at - job.admit);
@@ -811,9 +986,13 @@ class tb_tests_fault extends tb_stim;
   endfunction
 
   task fi_send_alone(input fi_job job, inout logic [31:0] prev[NUM_COUNTERS]);
-    logic [31:0] now[NUM_COUNTERS];
     job.isolated = 1'b1;
     fi_offer(job, fi_back_in_range());
+    fi_finish_alone(job, prev);
+  endtask
+
+  task fi_finish_alone(input fi_job job, inout logic [31:0] prev[NUM_COUNTERS]);
+    logic [31:0] now[NUM_COUNTERS];
     fi_wait_finished(job);
     wait_idle(20);
     fi_read_counters(now);
@@ -863,6 +1042,79 @@ class tb_tests_fault extends tb_stim;
         if (job.fixed_offset >= KT_DELTA_CYCLE) continue;
         if (!rr_zero) apb.write(REG_RATE_RATIO, fi_rate_ratio());
         fi_send_alone(job, prev);
+      end
+    end
+    apb.write(REG_COUNTER_CTRL, 32'd1);
+  endtask
+
+  // Frame sent alone with a low carry of -1, 0 or +1. The time bus is loaded
+  // next to a multiple of 2^40 so that the low 40 bits of the departure and
+  // the ingress time lie on either side of it. A carry of +1 needs an ingress
+  // time up to 2^31 after the departure, which the largest latency makes up.
+  task fi_send_carry(input fi_job job, input int carry, inout logic [31:0] prev[NUM_COUNTERS]);
+    longint unsigned boundary;
+    longint unsigned ts;
+    tb_frame         f;
+    boundary = 64'(rng.range(1, 16_000_000)) << 40;
+    ts       = 0;
+    case (carry)
+      -1: begin
+        apb.write(REG_LATENCY, rng.next32() & 32'h000F_FFFF);
+        time_load_value <= boundary;
+        ts = boundary - 64'd1 - fi_back_in_range();
+      end
+      1: begin
+        apb.write(REG_LATENCY, 32'hFFFF_FFFF);
+        time_load_value <= boundary - (64'd1 << 31);
+        ts = boundary + 64'd1 + 64'(rng.below(1 << 20));
+      end
+      default: begin
+        apb.write(REG_LATENCY, rng.next32() & 32'h000F_FFFF);
+        time_load_value <= boundary + (64'd1 << 39);
+      end
+    endcase
+    time_load <= 1'b1;
+    repeat (3) @(posedge clk);
+    job.isolated = 1'b1;
+    f = fabric_frame(job.frame, fi_back_in_range());
+    if (carry != 0) begin
+      f.ts_rel = 1'b0;
+      f.ts     = ts;
+    end
+    fi_plans.push_back(job);
+    u_fabric.push(f);
+    fi_finish_alone(job, prev);
+    tb_check(fi_low_carry(job.rec) == 2'(carry),
+             $sformatf("fault: frame admitted in cycle %0d has a low carry of %0d, %0d intended",
+                       job.admit, $signed(fi_low_carry(job.rec)), carry));
+  endtask
+
+  // Every bit of the upper difference and the low carry, for each value of
+  // the carry, flipped in the cycle of the range decision and, as often, in
+  // one of the four cycles after it
+  task fi_alone_upper(input int mode);
+    fi_job       job;
+    logic [31:0] prev[NUM_COUNTERS];
+    int          repeats;
+    apb.write(REG_CTRL, 32'(mode));
+    apb.write(REG_COUNTER_CTRL, 32'd1);
+    fi_read_counters(prev);
+    for (int carry = -1; carry <= 1; carry++) begin
+      for (int point = FP_HIGH_DIFF; point <= FP_LOW_CARRY; point++) begin
+        repeats = (point == FP_LOW_CARRY) ? 10 : 2;
+        for (int k = 0; k < FP_WIDTH[point]; k++) begin
+          for (int rep = 0; rep < repeats; rep++) begin
+            apb.write(REG_RATE_RATIO, fi_rate_ratio());
+            job           = fi_upset_job(fi_corrected_frame(mode), point);
+            job.bit_index = k;
+            job.after     = rep[0];
+            fi_send_carry(job, carry, prev);
+            if (!job.after) begin
+              fi_upper_upsets[point][k][carry+1]++;
+              if (job.stomped && job.counted[0]) fi_upper_detected[point][k][carry+1]++;
+            end
+          end
+        end
       end
     end
     apb.write(REG_COUNTER_CTRL, 32'd1);
@@ -974,6 +1226,23 @@ class tb_tests_fault extends tb_stim;
         end
       end
     end
+    // The upper difference and the low carry are the same for most frames, so
+    // the register holds the next frame's value before it is written. Their
+    // window opens in the decision cycle, and an upset before the write would
+    // be lost and fail the test.
+    for (int layout = 0; layout < FP_LAYOUTS; layout++) begin
+      fi_write[FP_HIGH_DIFF][layout] = FP_DECISION;
+      fi_write[FP_LOW_CARRY][layout] = FP_DECISION;
+    end
+
+    // the windows of the counter rule open where the registers are written
+    foreach (jobs[i]) begin
+      for (int p = 0; p <= FP_SUM; p++) begin
+        tb_check(fi_write[p][jobs[i].layout] == fi_rule_write(jobs[i], p),
+                 $sformatf("fault: %s first holds the frame's value at +%0d, the rule gives +%0d",
+                           FP_NAME[p], fi_write[p][jobs[i].layout], fi_rule_write(jobs[i], p)));
+      end
+    end
     $display("%s: cycles after admission in which each register holds the frame's value, by layout:",
              test_name);
     for (int p = 0; p < FP_COUNT; p++) begin
@@ -1044,6 +1313,8 @@ class tb_tests_fault extends tb_stim;
     foreach (p2p_points[i]) fi_alone(2, p2p_points[i], (p2p_points[i] == FP_DELTA_SYNC) ? 60 : 30, 1'b0);
     fi_alone_range_bits(1, 1'b0);
     fi_alone_range_bits(2, 1'b0);
+    fi_alone_upper(1);
+    fi_alone_upper(2);
     for (int round = 0; round < 4; round++) begin
       foreach (e2e_points[i]) fi_stream(1, e2e_points[i], (e2e_points[i] == FP_DELTA_E2E) ? 80 : 40, 1'b1);
       foreach (p2p_points[i]) fi_stream(2, p2p_points[i], (p2p_points[i] == FP_DELTA_SYNC) ? 80 : 40, 1'b1);
@@ -1051,7 +1322,10 @@ class tb_tests_fault extends tb_stim;
     fi_end();
     foreach (e2e_points[i]) fi_report(e2e_points[i]);
     fi_report(FP_DELTA_SYNC);
-    for (int p = 0; p < FP_COUNT; p++) begin
+    fi_report(FP_HIGH_DIFF);
+    fi_report(FP_LOW_CARRY);
+    fi_check_upper();
+    for (int p = 0; p <= FP_SUM; p++) begin
       if (p == FP_OP_RES || p == FP_OP_RR) continue;
       tb_check(fi_upsets[p] >= 300, $sformatf("fault: only %0d upsets of %s", fi_upsets[p], FP_NAME[p]));
       tb_check(fi_stomped[p] != 0, $sformatf("fault: no upset of %s was stomped", FP_NAME[p]));
@@ -1062,6 +1336,34 @@ class tb_tests_fault extends tb_stim;
     tb_check(fi_after[FP_DELTA_E2E] != 0 && fi_after[FP_DELTA_SYNC] != 0,
              "fault: no upset of the held delta after its window");
     fi_check_egress_latency();
+  endtask
+
+  // Each bit of the upper difference and the low carry, in every carry value
+  // that the bit can be flipped from, stomped and counted at the residence check
+  task fi_check_upper();
+    int unsigned upsets;
+    int unsigned detected;
+    int unsigned missing;
+    for (int p = FP_HIGH_DIFF; p <= FP_LOW_CARRY; p++) begin
+      upsets   = 0;
+      detected = 0;
+      missing  = 0;
+      for (int k = 0; k < FP_WIDTH[p]; k++) begin
+        for (int c = 0; c < FP_CARRIES; c++) begin
+          upsets   += fi_upper_upsets[p][k][c];
+          detected += fi_upper_detected[p][k][c];
+          if (fi_upper_upsets[p][k][c] == 0) missing++;
+        end
+      end
+      $display("%s: %s: %0d upsets in the decision cycle, %0d stomped and counted in %s, %s",
+               test_name, FP_NAME[p], upsets, detected, COUNTER_NAMES[CNT_RES_ERR_RESIDENCE],
+               $sformatf("%0d of %0d bit and carry cases not reached", missing, FP_WIDTH[p] * FP_CARRIES));
+      tb_check(missing == 0, $sformatf("fault: %0d bit and carry cases of %s not upset", missing, FP_NAME[p]));
+      tb_check(detected == upsets,
+               $sformatf("fault: %0d of %0d upsets of %s in the decision cycle not detected",
+                         upsets - detected, upsets, FP_NAME[p]));
+      tb_check(fi_after[p] != 0, $sformatf("fault: no upset of %s after the decision cycle", FP_NAME[p]));
+    end
   endtask
 
   // ==========================================================================
@@ -1338,8 +1640,7 @@ class tb_tests_fault extends tb_stim;
     fi_job       clean;
     logic [31:0] now[NUM_COUNTERS];
     int unsigned diff[NUM_COUNTERS];
-    int unsigned lo[NUM_COUNTERS];
-    int unsigned hi[NUM_COUNTERS];
+    int unsigned want[NUM_COUNTERS];
     int          window_lo;
     int          window_hi;
     int          offset;
@@ -1377,35 +1678,31 @@ class tb_tests_fault extends tb_stim;
              $sformatf("fault: frame of %0d beats admitted in cycle %0d, the next one in cycle %0d (%s)",
                        first.beats, first.admit, second.admit, "expected straight after its last beat"));
 
-    // counters of the pair
+    // counters of the pair, the upset frame's from the counter rule
     offset    = upset.fixed_offset;
     after_sum = offset >= fi_write[FP_SUM][upset.layout];
-    foreach (lo[i]) begin
-      lo[i] = 0;
-      hi[i] = 0;
-    end
-    lo[CNT_EGR_FRAMES_IN]      = 2;
-    lo[CNT_EGR_FRAMES_OUT]     = 2;
-    lo[CNT_CORRECTED]          = 2;
-    lo[CNT_RES_ERR_DELTA]      = 1;
-    lo[CNT_SATURATED]          = int'(saturated_in_model(clean)) + int'(after_sum && saturated_in_model(upset));
-    foreach (lo[i]) hi[i] = lo[i];
-    hi[CNT_RES_ERR_CORRECTION] = 1;
-    if (!after_sum) hi[CNT_SATURATED]++;
+    foreach (want[i]) want[i] = upset.count[i];
+    want[CNT_EGR_FRAMES_IN]  += 2;
+    want[CNT_EGR_FRAMES_OUT] += 2;
+    want[CNT_CORRECTED]      += 1;
+    want[CNT_SATURATED]      += int'(saturated_in_model(clean));
     problem = "";
     for (int i = 0; i < NUM_COUNTERS; i++) begin
       diff[i] = now[i] - prev[i];
-      if (diff[i] < lo[i] || diff[i] > hi[i]) begin
-        problem = {problem, $sformatf(" %s +%0d (expected +%0d to +%0d)", COUNTER_NAMES[i], diff[i],
-                                      lo[i], hi[i])};
+      if (diff[i] != want[i]) begin
+        problem = {problem, $sformatf(" %s +%0d (expected +%0d)", COUNTER_NAMES[i], diff[i], want[i])};
       end
     end
     tb_check(problem == "", $sformatf("fault: %s, %s, counters:%s", fi_describe(upset),
                                       PAIR_NAME[kind], problem));
+    tb_check(upset.count[CNT_RES_ERR_DELTA] == 1,
+             $sformatf("fault: %s, %s, outside the delta check by the counter rule",
+                       fi_describe(upset), PAIR_NAME[kind]));
     prev = now;
 
     pair_upsets[kind]++;
     if (upset.stomped) pair_stomped[kind]++;
+    if (diff[CNT_RES_ERR_CORRECTION] != 0) pair_corr[kind]++;
     if (kind != PAIR_SECOND && offset < FP_OFFSETS) begin
       pair_at[offset]++;
       if (upset.stomped) pair_stomped_at[offset]++;
@@ -1503,8 +1800,8 @@ class tb_tests_fault extends tb_stim;
     fi_end();
 
     for (int k = 0; k < PAIR_KINDS; k++) begin
-      $display("%s: pairs, %s: %0d upsets, %0d stomped", test_name, PAIR_NAME[k], pair_upsets[k],
-               pair_stomped[k]);
+      $display("%s: pairs, %s: %0d upsets, %0d stomped, %0d counted in %s", test_name, PAIR_NAME[k],
+               pair_upsets[k], pair_stomped[k], pair_corr[k], COUNTER_NAMES[CNT_RES_ERR_CORRECTION]);
       tb_check(pair_upsets[k] >= 20, $sformatf("fault: only %0d pairs of kind %s", pair_upsets[k], PAIR_NAME[k]));
     end
     line = "";
