@@ -118,7 +118,8 @@ runs and passes in the current tree.
        off by 2^64 and is stomped.
      - high
      - The residence prediction adds the residue of the carry times 2^64.
-     - ``make test``: ``corners``, ``kt_residence`` unit
+     - ``make test``: ``corners``, ``kt_residence`` unit, ``fault_results``
+       (upsets of the upper difference that move the wrap)
      - passes
    * - R2-3
      - The rounded scaled term had no prediction of its own, so an upset of
@@ -149,7 +150,7 @@ runs and passes in the current tree.
 ========
 
 The status column gives the result of the named test in the last run of
-``make ci`` on this tree, except for R2-4. Finding R2-4 is met by the
+``make test`` on this tree, except for R2-4. Finding R2-4 is met by the
 specification's rule and by the timing of the reset input. Synthesis does not
 time the paths from the asynchronous clear of a flop to the outputs, so they
 are timed in the layout run of ``make pnr`` from the clock tree stage on, with

@@ -110,8 +110,10 @@ runs them with the seeds of ``dv/tb/tests.txt``.
      - 7.3, 9
    * - ``fault_results``, ``fault_rr0``
      - Single-bit upsets of the residence, product, scaled term, delta and
-       sum registers between their write and last read, with random and zero
-       rate ratios
+       sum registers between their write and last read and after it, with
+       random and zero rate ratios, and every bit of the upper residence
+       difference and the low carry for each value of the carry (section
+       5.2). Every counter of each frame is checked against the counter rule
      - 6.6, 10
    * - ``fault_range``
      - Residences out of range in both directions with a non-zero rate ratio,
@@ -126,9 +128,10 @@ runs them with the seeds of ``dv/tb/tests.txt``.
      - Pairs of corrected frames at overheads of 0 to 7, the second admitted
        in the cycle after the first one's last beat, with one upset of the
        held delta of either frame (section 5.1). The upset frame is stomped
-       and counted once in ``RES_ERR_DELTA``, the other is bit-exact, and
-       every counter of the pair is checked. Streams at an overhead of 0 with
-       no gap between frames and upsets in half of them
+       and counted once in ``RES_ERR_DELTA``, and in ``RES_ERR_CORRECTION``
+       exactly when the counter rule names it. The other frame is bit-exact,
+       and every counter of the pair is checked to one value. Streams at an
+       overhead of 0 with no gap between frames and upsets in half of them
      - 6.1, 6.6, 10
    * - ``pace_back_to_back``
      - 5,600 frames at overheads of 0 to 16 bytes with ready high, dropped at
@@ -426,16 +429,35 @@ case where the other operand is 0 modulo 651 and that the escape rate lies
 within a factor of two of 1/651. The simulator and Verilator draw the same
 stimulus for a seed and report the same escape counts.
 
-The first cycle of each upset window is measured, not taken from the
-specification. At the start of each fault test a calibration run sends frames
-of every encapsulation and records the first cycle after admission in which
-each register holds the value that the model predicts for the frame. The
-latest of these cycles opens the window, so a register written in two halves
-is upset only once both halves hold the frame's value. The specification does
-not say which check counts an upset of the held delta that the adder has
-already taken. ``fault_results`` and ``fault_rr0`` accept a count at the delta
-or the correction check for it, and ``fault_back_to_back`` requires the count
-in ``RES_ERR_DELTA`` and accepts 0 or 1 in ``RES_ERR_CORRECTION``.
+Each frame with an upset is judged by the counter rule of the Kamet-TC
+interface specification, section 6.6. From the frame, the rate ratio, the
+register, the bit and the cycle of the upset, the testbench derives the
+residue counters that must move, whether the frame is edited, stomped or
+counted in ``RANGE_ERR``, and the sum that the adder forms, which decides
+``SATURATED``. Every counter is checked to that one value, frame by frame for
+frames sent alone and through the scoreboard for streams. A frame that the
+rule leaves uncounted must leave bit-exact to the model, except after an
+operand upset that escapes because the other operand is 0 modulo 651. Some
+upsets fall after the last read, where the rule counts nothing: those of the
+held delta, the upper difference and the low carry in the four cycles after
+their window, of the product in admission + 7 and of residence bits 36 to 39
+after the decision cycle.
+
+The first cycle of each upset window is measured as well. At the start of
+each fault test a calibration run sends frames of every encapsulation and
+records the first cycle after admission in which each register holds the
+value that the model predicts for the frame. The latest of these cycles opens
+the window, so a register written in two halves is upset only once both
+halves hold the frame's value, and the test fails if it differs from the
+cycle that the rule gives. The low half of the sum is written one cycle
+earlier, so its bits are also upset in that cycle. The upper difference and
+the low carry hold the same value for most frames, so the calibration cannot
+see when they are written. Their window is the decision cycle of the rule,
+and an upset ahead of the write would be lost and fail the test.
+
+``fault_results``, ``fault_rr0`` and ``fault_range`` were also run once with
+seeds 101 to 108 in the simulator, and ``fault_results`` with seeds 101 to
+104 in Verilator, outside the test list. Every run passed.
 
 5.1 Frames admitted back to back
 --------------------------------
@@ -443,29 +465,31 @@ in ``RES_ERR_DELTA`` and accepts 0 or 1 in ``RES_ERR_CORRECTION``.
 The delta of a frame is written into the holding register at the end of
 admission + 7 and is checked until the cycle before its last beat leaves. A
 frame admitted in the cycle after the last beat of the one ahead writes its own
-delta one cycle before that last check, so the first frame's delta is read for
-the last time one cycle earlier than with a gap. The specification does not describe this case apart
-from the general rule that an upset between a register's write and its last
-read is detected. ``fault_back_to_back`` therefore ends the upset window of
-the first frame at the cycle in which the second delta loads. Frames of a pair
-are sent from an idle port at an overhead drawn from 0 to 7, and the test
-checks that the second is admitted straight after the first one's last beat.
-The results with seed 20 are listed below. They are the same in the simulator
-and in Verilator.
+delta one cycle before that last check, so the specification ends the delta
+check of the first frame one cycle earlier in that case (section 6.6 of the
+interface specification). ``fault_back_to_back`` ends the upset window of the
+first frame at the cycle in which the second delta loads and judges every
+upset by the counter rule. Frames of a pair are sent from an idle port at an
+overhead drawn from 0 to 7, and the test checks that the second is admitted
+straight after the first one's last beat. The results with seed 20 are listed
+below. They are the same in the simulator and in Verilator.
 
 .. list-table:: fault_back_to_back upsets, seed 20
    :header-rows: 1
-   :widths: 52 16 16 16
+   :widths: 40 12 12 18 18
 
    * - Upset of the held delta
      - Upsets
      - Stomped
      - Counted in ``RES_ERR_DELTA``
+     - Counted in ``RES_ERR_CORRECTION``
    * - First frame, random cycle of its window
      - 150
      - 150
      - 150
+     - 36
    * - First frame, admission + 8
+     - 30
      - 30
      - 30
      - 30
@@ -473,7 +497,9 @@ and in Verilator.
      - 30
      - 30
      - 30
+     - 0
    * - Second frame, its admission + 8
+     - 30
      - 30
      - 30
      - 30
@@ -481,16 +507,85 @@ and in Verilator.
      - 293
      - 293
      - 293
+     - not tallied, each checked by the scoreboard
 
-In the pairs, ``RES_ERR_CORRECTION`` also counted 66 of the upsets of the
-first frame, all at admission + 8 to + 12, before the adder had taken the
-delta, and none later. The sum is written from admission + 10 for untagged L2
-frames to + 14 for IPv6 frames with two tags, so 137 of the 210 upsets fell
-after the first frame's sum was formed, where only the delta check can see
+Every count in the table is the one that the counter rule names for the
+upset. The 66 upsets of the first frame counted in ``RES_ERR_CORRECTION`` fell
+at admission + 8 to + 12, before the adder had read the half of the delta
+that holds the upset bit. The sum is written from admission + 10 for untagged
+L2 frames to + 14 for IPv6 frames with two tags, so 137 of the 210 upsets fell
+after the first frame's sum was formed, where only the delta check counts
 them. The residence, product, scaled term and sum windows of the first frame
 end before the second frame writes those registers, so back-to-back admission
-shortens no other window. The test passed with 24 further seeds in the
-simulator and 8 in Verilator.
+shortens no other window. The test also passed once with seeds 101 to 108 in
+the simulator and 101 to 104 in Verilator.
+
+5.2 Upper residence difference and low carry
+--------------------------------------------
+
+The range decision and the residence check read the upper difference
+(``high_diff_q``, 25 bits) and the low carry (``low_carry_q``, 2 bits) in the
+decision cycle only, admission + 2. ``fault_results`` sends corrected frames
+alone in both modes and flips every bit of each register in that cycle, with
+the low carry at each of its three values. A carry of -1 or +1 needs the low
+40 bits of the departure and the ingress time on either side of a multiple of
+2\ :sup:`40`, so the time bus is loaded next to one before each frame. For a
+carry of +1 the ingress time lies up to 2\ :sup:`31` after the departure and
+a latency of 0xFFFF_FFFF makes up the difference. Every bit of the upper
+difference is flipped twice and every bit of the low carry ten times for each
+carry and mode, half in the decision cycle and half in one of the four cycles
+after it. The test checks that each frame has the carry it was built for.
+
+An upset of the low carry can leave it at -2, which the arithmetic never
+writes and which the assertion ``LowCarryAboveMinusTwo`` of ``kt_residence``
+refuses in the decision cycle. The fault monitor turns that one assertion off
+from the falling edge of the upset to the next falling edge, for upsets that
+leave -2 only, and it stays on in every other cycle and test. Left on, it
+fired 20 times in a run of ``fault_results``, once for each such upset.
+
+The results with seed 16 are listed below. They are the same in the simulator
+and in Verilator. No upset escaped.
+
+.. list-table:: Upsets of the upper difference and the low carry, seed 16
+   :header-rows: 1
+   :widths: 28 18 18 18 18
+
+   * - Upset
+     - Upsets
+     - Stomped, ``RES_ERR_RESIDENCE``
+     - Also ``RES_ERR_PRODUCT``, ``_DELTA``, ``_CORRECTION``
+     - Frame moved out of range
+   * - ``high_diff_q`` bits 0 to 23, admission + 2
+     - 144
+     - 144
+     - 0
+     - 144
+   * - ``high_diff_q`` bit 24, admission + 2
+     - 6
+     - 6
+     - 6
+     - 0
+   * - ``low_carry_q`` bits 0 and 1, admission + 2
+     - 60
+     - 60
+     - 0
+     - 60
+   * - Either register, admission + 3 to + 6
+     - 210
+     - 0
+     - 0
+     - 0
+
+Each of the 75 cases of bit and carry of the upper difference and the 6 of
+the low carry was reached. A flip of bits 0 to 23 of the upper difference or
+of the low carry changes the residence by a power of two from 2\ :sup:`40` to
+2\ :sup:`63`, leaves bits 0 to 23 of the upper part non-zero and so moves the
+frame out of range. Those frames left unchanged, stomped and counted in
+``RANGE_ERR``. A flip of bit 24, the sign, changes the residence by
+2\ :sup:`64` and leaves the frame in range with a different wrap of the time
+bus, so its prediction is wrong by 2\ :sup:`64`. It was edited, stomped and
+counted at all four check points, because no rate ratio drawn met either
+condition of note 1 of section 6.6 of the interface specification. Upsets after the decision cycle changed nothing.
 
 6 Coverage
 ==========
@@ -1065,4 +1160,12 @@ The following were not run for the release:
   parasitic extraction per corner.
 * Formal proofs of units other than the delay line and the admission unit.
 * Regressions over further seeds, apart from the one-off runs named in
-  sections 2.1 and 8.
+  sections 2.1, 5 and 8.
+
+After the release, the counter rule of the residue checks was written into
+the specification, the fault tests were changed to check every counter to
+that rule, and the upper residence difference and the low carry became
+injection points. The RTL did not change, so the release and its ``ID`` stay
+at 1.0. ``make test``, ``make mutants`` and ``make coverage`` were run on that
+tree and passed. ``make ci``, ``make gatesim``, ``make pnr`` and ``make equiv``
+were not run again, and the upset tests do not run on the netlist.
