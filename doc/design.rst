@@ -180,3 +180,151 @@ The final report gives the worst recovery, removal and clear-to-output slack
 and the number of timed paths of each. ``syn/pnr_check.py`` fails the run if
 any of the three has no timed path, which catches a cut that was carried past
 the clock tree stage.
+
+##########################################
+PCS timestamp unit microarchitecture
+##########################################
+
+5 Structure
+===========
+
+The PCS timestamp unit has two channels of the same module, one per
+direction, and a register file, each on its own clock. The units are listed
+below, with the instance names used in ``kt_pts_top``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 24 52
+
+   * - Instance
+     - Module
+     - Job
+   * - ``u_tx``, ``u_rx``
+     - ``kt_pts_channel``
+     - Tap and time registers, configuration in use, counters, counter
+       clear, last stamp and status of one direction (``RECEIVE``
+       parameter)
+   * - ``u_*.u_descrambler``
+     - ``kt_pts_descrambler``
+     - 64-bit parallel descrambler over a 58-bit history, restart and fresh
+       bit
+   * - ``u_*.u_tracker``
+     - ``kt_pts_slot_tracker``
+     - Codeword count, synchronization and lock, misplaced and missing marks
+   * - ``u_*.u_start``
+     - ``kt_pts_start_detect``
+     - Block class, receive decoder state, start and point blocks, point
+       record with flags
+   * - ``u_*.u_stamp``
+     - ``kt_pts_stamp_calc``
+     - Look-ahead for x, UI count, multiply, rounding, delay and time adds
+   * - ``u_regs``
+     - ``kt_pts_regs``
+     - APB4 slave, configuration, status copies, stall counters, sticky
+       events and interrupt, stamp holding registers
+   * - ``u_tx_cfg_mirror``, ``u_rx_cfg_mirror``, ``u_tx_status_mirror``,
+       ``u_rx_status_mirror``
+     - ``kt_cdc_mirror``
+     - Configuration toward each channel and status back, as state mirrors
+   * - ``u_tx_reset_level``, ``u_rx_reset_level``
+     - ``kt_cdc_sync``
+     - Channel reset levels for ``STATUS``
+
+There are no RAMs and no clock gates. Every signal that crosses between
+clocks goes through ``kt_cdc_sync`` or ``kt_cdc_mirror``.
+
+6 Channel pipeline
+==================
+
+Cycle 0 is the cycle in which the point block is on the tap inputs. The
+pipeline has no stall, so a stamp can leave in every cycle. Its stages are
+listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 22 68
+
+   * - Cycle
+     - Register
+     - Content
+   * - 1
+     - tap, time
+     - Tap slot and ``time_i`` of cycle 0
+   * - 2
+     - descrambled slot, count
+     - Descrambled payload, fresh bit, codeword count, lock and mark events
+   * - 3
+     - point record
+     - Start decision (receive decoder), pending start, point record with
+       time, delay term, FEC mode, slot, phase and flags
+   * - 4, 5
+     - look-ahead
+     - The point record waits for the sync headers of the rest of its group,
+       which reach stage 2 in cycles 3 to 5. The headers of the blocks before
+       the point in its group are kept from earlier cycles
+   * - 6
+     - UI count
+     - delta (with x) plus or minus the phase, 10 bits signed
+   * - 7
+     - product
+     - UI count times the 28-bit UI constant, a multiply by a constant
+   * - 8
+     - offset, time neighbours
+     - Product bits 37:16 plus the delay term, with product bit 15 as the
+       carry-in, which rounds once. Beside it, time bits 63:32 minus 2 to
+       plus 2
+   * - 9
+     - low sum, high candidates
+     - Time bits 31:0 plus the offset, with its carry. The offset's bits
+       33:32 (-2 to +1) select the high half for a carry of 0 and of 1 from
+       the neighbours
+   * - 10
+     - stamp
+     - The carry selects the high half, and the register drives the stamp
+       outputs
+
+The longest stage holds one 34-bit add. The high half of the time moves by
+at most two, so its neighbours are formed a stage early and the last two
+stages only select, which keeps the time add off the offset's sign fan-out. The start decision on receive needs
+the class of the slot after a terminate block, so the decoder runs one valid
+slot behind the tap and decides the transition of the previous block when the
+next one arrives. A start's own decision only needs the state after the block
+before it, so the start is known in the cycle it reaches stage 2.
+
+Each start captures the configuration in use (FEC mode, delay term and the
+configured bit) into its pending record, so a configuration copy that lands
+while the stamp is in flight cannot reach it. The delay term is formed once,
+as +TX_DELAY or -RX_DELAY in 33 bits, when the channel registers the
+configuration in use.
+
+7 Clock crossing
+================
+
+``kt_cdc_mirror`` carries a bundle of state one way. The sender loads the
+bundle and flips its request when its synchronized acknowledge equals the
+request, and the receiver copies the bundle and flips its acknowledge when its
+synchronized request differs. The bundle and the copy are not reset. Each end
+combines its own reset with the other domain's reset, brought in by
+``kt_cdc_reset_sync`` (asserted at once, released after two edges of the
+local clock), so either reset clears both ends and they restart from equal
+toggles. The copy-valid bit is cleared by the combined reset and set by the
+first copy.
+
+The configuration mirror of a channel is sent from ``pclk_i`` and its status
+mirror from the channel clock. The status bundle carries the six counters,
+the last stamp and its flags, lock, alignment, the configured bit and the
+counter clear number last taken, 271 bits in all.
+
+8 Reset behaviour
+=================
+
+A channel reset clears the pipeline, the counters, the last stamp, the
+receive decoder, the descrambler history and the slot tracker, and through
+the mirrors it clears both the configuration copy in the channel and the
+status copy in the register file. A register reset clears the registers and,
+through the mirrors, the same two copies, while the channel's pipeline and
+counters keep running. The channel tells the two cases apart with a bit that
+its own reset sets and its first configuration copy clears. A first copy
+with the bit set only takes the counter clear number, and a first copy
+without it clears the counters, as the specification requires after a
+register reset.
