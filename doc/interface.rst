@@ -1029,7 +1029,7 @@ descrambler state and slot lock, and it clears the channel's configuration
 copy. The registers keep their values.
 
 After the reset is released the channel reloads its configuration from the
-register file within one mirror round trip (section 19.1). Until then it still
+register file within two mirror round trips (section 19.1). Until then it still
 stamps every frame start, using the reset configuration of section 18.3, and
 flags each stamp as unconfigured. A start block may arrive in the first cycle
 after release. While a channel is in reset, the register file shows
@@ -1412,7 +1412,7 @@ saturate at 0xFFFF_FFFF.
    * - Counter
      - Increments once for every
    * - ``STARTS``
-     - stamp
+     - stamp, counted in the cycle it leaves, as are the next two
    * - ``UNLOCKED``
      - stamp flagged unlocked
    * - ``POINT_ERR``
@@ -1508,8 +1508,10 @@ Each channel gets its configuration through one mirror and returns its status
 through another. A mirror's sender copies the current value into a bundle
 register, raises a request and loads the next value once the receiver has
 taken the bundle, so the receiver's copy is never older than one round trip.
-A round trip is at most about three cycles of each clock plus the two
-synchronizer stages each way. Every mirrored field is a state (configuration,
+A round trip takes at most three cycles of each clock, two of them in
+the synchronizers. A value written to the register file therefore lands in
+the channel's copy within two round trips of the write, which is at most 8
+cycles of ``pclk_i`` and 8 cycles of the channel clock. Every mirrored field is a state (configuration,
 counter value, status level, counter clear number), so a copy that repeats or
 skips a value loses nothing.
 
@@ -1639,9 +1641,9 @@ The registers are listed below. Offsets are byte addresses.
      - 0
      - As the transmit stamp registers
 
-A configuration write reaches the channel within one mirror round trip and
-applies from the next start block at the tap after the copy lands (section
-18.3).
+A configuration write reaches the channel within two mirror round trips
+(section 19.1) and applies from the next start block at the tap after the
+copy lands (section 18.3).
 
 20.3 Counter clear
 ------------------
@@ -1735,8 +1737,8 @@ The outcome of requests that meet on one register or resource is listed below.
    * - Status copy landing in the access phase of a read
      - The read returns the copy before the landing
    * - Write while the channel is in reset
-     - The register takes the write, and the channel gets it within one
-       round trip after its reset ends
+     - The register takes the write, and the channel gets it within two
+       round trips after its reset ends
    * - Access while ``prst_ni`` is low
      - Not accepted, ``apb_pready_o`` is low
    * - Event bit set and write of 1 to it in the same cycle
