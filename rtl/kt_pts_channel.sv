@@ -194,30 +194,25 @@ module kt_pts_channel
   // ==========================================================================
   // Counter clear
   // ==========================================================================
-  // The first copy after a channel reset only takes its number. A copy that
-  // follows a loss of the configuration while this channel stayed out of
-  // reset (a register reset) clears, because the number restarted with the
-  // register file and may equal the one last taken.
-  logic                    seq_taken_q;
-  logic                    copy_lost_q;
+  // The counters restart at the first copy after either reset, and at every
+  // copy that brings a new clear number. The clear count tells the register
+  // file which changes of a counter are clears.
   logic [KT_PTS_SEQ_W-1:0] seq_q;
+  logic [KT_PTS_SEQ_W-1:0] clear_count_q;
   logic                    counter_clear;
 
-  assign counter_clear = cfg_update_i
-                      && (copy_lost_q || (seq_taken_q && (cfg_i.clear_seq != seq_q)));
+  assign counter_clear = cfg_update_i && (!cfg_valid_q || (cfg_i.clear_seq != seq_q));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      seq_taken_q <= 1'b0;
-      copy_lost_q <= 1'b0;
-      seq_q       <= '0;
+      seq_q         <= '0;
+      clear_count_q <= '0;
     end else begin
       if (cfg_update_i) begin
-        seq_taken_q <= 1'b1;
-        copy_lost_q <= 1'b0;
-        seq_q       <= cfg_i.clear_seq;
-      end else if (seq_taken_q && !cfg_valid_i) begin
-        copy_lost_q <= 1'b1;
+        seq_q <= cfg_i.clear_seq;
+      end
+      if (counter_clear) begin
+        clear_count_q <= clear_count_q + KT_PTS_SEQ_W'(1);
       end
     end
   end
@@ -282,7 +277,7 @@ module kt_pts_channel
     status_o.lock                  = lock_s2;
     status_o.align                 = tap_q.align;
     status_o.configured            = cfg_valid_i;
-    status_o.clear_seq             = seq_q;
+    status_o.clear_count           = clear_count_q;
   end
 
   // ==========================================================================
@@ -303,9 +298,8 @@ module kt_pts_channel
   `KT_ASSERT(DelayTermFollowsConfig, delay_term_s2_q == (RECEIVE ? -$past(KT_PTS_TERM_W'(cfg_q.delay)) : $past(KT_PTS_TERM_W'(cfg_q.delay))))
   `KT_ASSERT(UpdateOnlyWithCopy, cfg_update_i |-> cfg_valid_i)
   `KT_ASSERT(ClearOnlyOnCopy, counter_clear |-> cfg_update_i)
-  `KT_ASSERT(LostOnlyAfterTaken, copy_lost_q |-> seq_taken_q)
-  `KT_ASSERT(FirstCopyOnlyTakes, (cfg_update_i && !seq_taken_q) |-> !counter_clear)
-  `KT_ASSERT(CopyAfterLossClears, (cfg_update_i && copy_lost_q) |-> counter_clear)
+  `KT_ASSERT(FirstCopyClears, (cfg_update_i && !cfg_valid_q) |-> counter_clear)
+  `KT_ASSERT(ClearCounted, counter_clear |=> (clear_count_q == $past(clear_count_q) + KT_PTS_SEQ_W'(1)))
   `KT_ASSERT(NumberTakenOnCopy, cfg_update_i |=> (seq_q == $past(cfg_i.clear_seq)))
   `KT_ASSERT(NumberHeldOtherwise, !cfg_update_i |=> $stable(seq_q))
   `KT_ASSERT(StampAfterTapSlot, stamp_valid_o |-> $past(tap_i.valid, KT_PTS_LATENCY))
@@ -345,7 +339,7 @@ module kt_pts_channel
   `KT_ASSERT_ALWAYS(QuietInReset, !rst_ni |-> !stamp_valid_o)
 
   `KT_COVER(ClearMeetsEvent, counter_clear && (|events))
-  `KT_COVER(ClearAfterLoss, counter_clear && copy_lost_q)
+  `KT_COVER(ClearOnNumber, counter_clear && cfg_valid_q)
   `KT_COVER(BackToBackStamps, stamp_valid_o && $past(stamp_valid_o))
 
 endmodule

@@ -151,7 +151,7 @@ package kt_pts_pkg;
     logic                     lock;         // slot tracker lock
     logic                     align;        // alignment valid
     logic                     configured;   // configuration copy valid
-    logic [KT_PTS_SEQ_W-1:0]  clear_seq;    // clear number last applied
+    logic [KT_PTS_SEQ_W-1:0]  clear_count;  // counter clears done, modulo 256
   } kt_pts_status_t;
 
   // ==========================================================================

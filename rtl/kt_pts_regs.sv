@@ -388,8 +388,8 @@ module kt_pts_regs
   // ==========================================================================
   for (genvar ch = 0; ch < NUM_CHANNELS; ch++) begin : gen_channel
     counts_t                           previous_count_q;
-    logic    [       KT_PTS_SEQ_W-1:0] previous_seq_q;
-    logic                              same_seq;
+    logic    [       KT_PTS_SEQ_W-1:0] previous_clears_q;
+    logic                              same_clears;
     logic    [KT_PTS_NUM_COUNTERS-1:0] count_event;
     logic    [            STALL_W-1:0] stall_count_d;
 
@@ -418,17 +418,17 @@ module kt_pts_regs
     // these need no reset.
     always_ff @(posedge clk_i) begin
       if (status_update[ch]) begin
-        previous_count_q <= count_value[ch];
-        previous_seq_q   <= view[ch].clear_seq;
+        previous_count_q  <= count_value[ch];
+        previous_clears_q <= view[ch].clear_count;
       end
     end
 
-    assign same_seq = (view[ch].clear_seq == previous_seq_q);
+    assign same_clears = (view[ch].clear_count == previous_clears_q);
 
     for (genvar i = 0; i < KT_PTS_NUM_COUNTERS; i++) begin : gen_event
       assign count_event[i] = status_update[ch] && valid_before_q[ch] &&
-                              (same_seq ? (count_value[ch][i] != previous_count_q[i])
-                                        : (count_value[ch][i] != '0));
+                              (same_clears ? (count_value[ch][i] != previous_count_q[i])
+                                           : (count_value[ch][i] != '0));
     end
 
     // Mirror stall

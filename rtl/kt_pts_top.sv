@@ -117,19 +117,19 @@ module kt_pts_top
     .rx_out_of_reset_i  (reg_rx_out_of_reset)
   );
 
-  // Channel reset levels seen from the register domain
-  kt_cdc_sync u_tx_reset_level (
+  // Channel reset levels seen from the register domain. A reset synchronizer
+  // of each channel reset, not of the register reset, so the level is right
+  // from the first cycle after a register reset.
+  kt_cdc_reset_sync u_tx_reset_level (
     .clk_i  (pclk_i),
-    .rst_ni (prst_ni),
-    .d_i    (tx_rst_ni),
-    .q_o    (reg_tx_out_of_reset)
+    .rst_ni (tx_rst_ni),
+    .rst_no (reg_tx_out_of_reset)
   );
 
-  kt_cdc_sync u_rx_reset_level (
+  kt_cdc_reset_sync u_rx_reset_level (
     .clk_i  (pclk_i),
-    .rst_ni (prst_ni),
-    .d_i    (rx_rst_ni),
-    .q_o    (reg_rx_out_of_reset)
+    .rst_ni (rx_rst_ni),
+    .rst_no (reg_rx_out_of_reset)
   );
 
   // ==========================================================================
