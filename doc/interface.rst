@@ -1031,9 +1031,10 @@ copy. The registers keep their values.
 After the reset is released the channel reloads its configuration from the
 register file within two mirror round trips (section 19.1). Until then it still
 stamps every frame start, using the reset configuration of section 18.3, and
-flags each stamp as unconfigured. A start block may arrive in the first cycle
+flags each stamp as unconfigured. The counters restart from zero at that first
+configuration copy, so the stamps made before it are not counted. A start block may arrive in the first cycle
 after release. While a channel is in reset, the register file shows
-``IN_RESET`` for it and reads its counters and last stamp as 0. The other
+``IN_RESET`` for it and reads its counters and ``STAMP_LO`` as 0. The other
 channel is not affected.
 
 12.2 Register reset
@@ -1313,8 +1314,8 @@ The tracker is synchronized once a mark has set the count, and locked once a
 mark arrives in a cycle whose count, before the mark, would have been 0. Lock
 therefore needs two marks 80 cycles apart. The rules are listed below. They
 apply only with RS-FEC on and alignment valid high. A cycle with alignment
-valid low, a channel reset and a change of the channel's ``FEC`` bit clear
-both synchronization and lock, and a mark in the cycle in which ``FEC``
+valid low, a channel reset and a change of ``FEC`` in the channel's
+configuration in use clear both synchronization and lock, and a mark in the cycle in which ``FEC``
 changes does not synchronize. With RS-FEC off the tracker stays
 unsynchronized and ignores marks, and the count runs on without being set by
 them.
@@ -1426,10 +1427,9 @@ saturate at 0xFFFF_FFFF.
        valid is high
 
 A channel clears its counters when it receives a new counter clear number
-(section 20.3). It also clears them at its first configuration copy after a
-register reset that did not reset the channel. The first copy after a channel
-reset only takes the number, because the reset has already cleared the
-counters.
+(section 20.3), and at its first configuration copy after either reset. It
+counts the clears it performs, modulo 256, and returns that count with its
+status.
 
 18.5 Flags
 ----------
@@ -1537,8 +1537,8 @@ its last copy.
 
 The APB4 port has no wait states. ``apb_pready_o`` is low during reset and
 high from the first clock edge after ``prst_ni`` rises. A write takes effect at
-the clock edge that ends its access phase, and read data is valid in the
-access phase. ``apb_paddr_i[1:0]`` is ignored.
+the clock edge that ends its access phase. Read data is taken at the edge
+that ends the setup phase and is valid in the access phase. ``apb_paddr_i[1:0]`` is ignored.
 
 ``apb_pslverr_o`` is set in the access phase of an access to an address that
 is not in the map (read data 0, write ignored) and of a write to a read-only
@@ -1607,7 +1607,7 @@ The registers are listed below. Offsets are byte addresses.
    * - 0x020
      - ``STATUS``
      - RO
-     - 0
+     - levels
      - Status levels, transmit in [5:0] and receive in [13:8], section 20.4
    * - 0x040 to 0x054
      - transmit counters
@@ -1669,8 +1669,9 @@ The status levels of each channel are listed below.
      - High while
    * - 0
      - ``IN_RESET``
-     - the channel's reset is low, seen through a two-flop synchronizer on
-       ``pclk_i``
+     - the channel's reset is low, seen through a reset synchronizer on
+       ``pclk_i`` (set at once, cleared two ``pclk_i`` edges after the
+       channel's reset rises), whatever ``prst_ni`` does
    * - 1
      - ``MIRROR_VALID``
      - the register file holds a valid status copy of the channel
@@ -1689,16 +1690,18 @@ The status levels of each channel are listed below.
        copy
 
 ``LOCK``, ``ALIGN`` and ``CONFIGURED`` read 0, as do the channel's counters
-and stamp registers, while ``MIRROR_VALID`` is low.
+and ``STAMP_LO``, while ``MIRROR_VALID`` is low. ``STAMP_HI`` and
+``STAMP_FLAGS`` always return the holding register (section 20.5).
 
 A counter bit of ``INT_STATUS`` is set by a status copy that follows a valid
 copy when the counter's value differs from that of the copy before and both
-copies carry the same counter clear number, or when the clear number differs
-and the new value is not zero. A clear therefore raises no event by itself.
+copies carry the same count of clears (section 18.4), or when the count of
+clears differs and the new value is not zero. A clear, including the one
+after a register reset, therefore raises no event by itself.
 The stall bit is set when ``STALLED`` rises. A write of 1 clears a bit, and a
-set in the same cycle wins. ``irq_o`` is the OR of ``INT_STATUS`` and
-``INT_ENABLE`` bit by bit, from a flop, one ``pclk_i`` cycle after the
-registers.
+set in the same cycle wins. ``irq_o`` is high when any bit is set in both
+``INT_STATUS`` and ``INT_ENABLE``. It comes from a flop, one ``pclk_i``
+cycle after the registers.
 
 20.5 Last stamp
 ---------------
