@@ -447,6 +447,11 @@ COV_MIN      := 90
 COV_RUNS     := $(TESTS:%=cov-test-%) $(TC_UNITS:%=cov-unit-%)
 COV_BIN      := $(COV_DIR)/top/tb
 
+# The PCS timestamp unit is measured on its own RTL with its own waivers
+PTS_COV_RUNS    := $(PTS_TESTS:%=cov-pts-test-%) $(PTS_UNITS:%=cov-unit-%)
+PTS_COV_BIN     := $(COV_DIR)/pts/tb
+PTS_COV_WAIVERS := dv/pts/coverage_waivers.txt
+
 # These testbenches force registers to plant residue and counter faults, which
 # Verilator reports as a second driver.
 COV_UNIT_FLAGS_kt_apb_regs   := -Wno-MULTIDRIVEN
@@ -461,11 +466,17 @@ cov_file      = +verilator+coverage+file+$(COV_DIR)/dat/$(1).dat
 .PHONY: coverage
 coverage:
 	@command -v verilator_coverage > /dev/null || { echo "coverage: verilator_coverage is missing"; exit 1; }
-	@rm -rf $(COV_DIR) $(OUT)/coverage $(addprefix $(STATUS)/,$(COV_RUNS))
-	@mkdir -p $(COV_DIR)/dat $(STATUS) $(LOGS)
-	@$(MAKE) --no-print-directory -k -j$(JOBS) $(addprefix $(STATUS)/,$(COV_RUNS)) || true
-	@$(PYTHON) $(COV_SCRIPT) --status $(STATUS) --dat $(COV_DIR)/dat --out $(COV_DIR) \
-	  --waivers $(COV_WAIVERS) --known $(KNOWN_ISSUES) --files $(RTL_LIST) --min $(COV_MIN) $(COV_RUNS)
+	@rm -rf $(COV_DIR) $(OUT)/coverage $(addprefix $(STATUS)/,$(COV_RUNS) $(PTS_COV_RUNS))
+	@mkdir -p $(COV_DIR)/dat $(COV_DIR)/tc $(COV_DIR)/pts-report $(STATUS) $(LOGS)
+	@$(MAKE) --no-print-directory -k -j$(JOBS) $(addprefix $(STATUS)/,$(COV_RUNS) $(PTS_COV_RUNS)) || true
+	@status=0;                                                                               \
+	$(PYTHON) $(COV_SCRIPT) --status $(STATUS) --dat $(COV_DIR)/dat --out $(COV_DIR)/tc       \
+	  --waivers $(COV_WAIVERS) --known $(KNOWN_ISSUES) --files $(RTL_LIST) --min $(COV_MIN)   \
+	  $(COV_RUNS) || status=1;                                                               \
+	$(PYTHON) $(COV_SCRIPT) --status $(STATUS) --dat $(COV_DIR)/dat --out $(COV_DIR)/pts-report \
+	  --waivers $(PTS_COV_WAIVERS) --known $(KNOWN_ISSUES) --files $(PTS_RTL_LIST) --min $(COV_MIN) \
+	  --step coverage-pts $(PTS_COV_RUNS) || status=1;                                       \
+	exit $$status
 
 $(COV_BIN):
 	@$(call cov_build,$(TB_LIST),$(TB_TOP),$(COV_DIR)/top)
@@ -477,6 +488,14 @@ $(COV_DIR)/unit-%/tb:
 $(STATUS)/cov-unit-%: $(COV_DIR)/unit-%/tb
 	@$(call run_sim,cov-unit-$*,$< +SEED=$(UNIT_SEED) +verilator+seed+$(UNIT_SEED) \
 	  +verilator+rand+reset+2 $(call cov_file,cov-unit-$*))
+
+$(PTS_COV_BIN):
+	@$(call cov_build,$(PTS_TB_LIST),$(PTS_TB_TOP),$(COV_DIR)/pts)
+
+$(STATUS)/cov-pts-test-%: $(PTS_COV_BIN)
+	@mkdir -p $(OUT)/coverage-pts/$*
+	@$(call run_sim,cov-pts-test-$*,$(PTS_COV_BIN) +verilator+seed+$(call test_seed,$*) +verilator+rand+reset+2 \
+	  $(call test_args,$*,coverage-pts) $(call cov_file,cov-pts-test-$*))
 
 $(STATUS)/cov-test-%: $(COV_BIN)
 	@mkdir -p $(OUT)/coverage/$*

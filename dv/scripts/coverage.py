@@ -23,6 +23,7 @@ HEADER = "# SystemC::Coverage-3"
 POINT = re.compile(r"^C '(.*)' ([0-9]+)$")
 SUMMARY_ROW = re.compile(r"^\s*(line|branch|user)\s*:\s*[0-9.]+%\s*\(\s*([0-9]+)/\s*([0-9]+)\)")
 COUNTED = ("line", "branch")
+LOGIC = re.compile(r"^\s*(always(_ff|_comb|_latch)?|initial|function|task)\b")
 COVERS = ("user", "covergroup")
 
 
@@ -151,6 +152,7 @@ def main():
     parser.add_argument("--known", default="", help="known-issues list")
     parser.add_argument("--files", required=True, help="RTL file list")
     parser.add_argument("--min", type=float, required=True, help="target in percent")
+    parser.add_argument("--step", default="coverage", help="name on the summary line")
     parser.add_argument("runs", nargs="+")
     args = parser.parse_args()
 
@@ -187,7 +189,7 @@ def main():
     except (ValueError, OSError, subprocess.CalledProcessError) as error:
         detail = getattr(error, "stderr", "") or str(error)
         check("coverage-merge", False, detail.strip().splitlines()[-1])
-        return report(results, args.known)
+        return report(results, args.known, args.step)
 
     # RTL sources and waivers
     listed = Path(args.files)
@@ -198,7 +200,7 @@ def main():
         waivers = read_waivers(args.waivers)
     except (ValueError, OSError, re.error) as error:
         check("coverage-waivers", False, str(error))
-        return report(results, args.known)
+        return report(results, args.known, args.step)
     waived_at = {}
     for waiver in waivers:
         for name in rtl_files:
@@ -264,8 +266,13 @@ def main():
         for field in ("line", "line_hit", "branch", "branch_hit", "waived"):
             totals[field] += row[field]
         if row["points"] == 0:
-            rows.append(f"{name:<28} no points")
-            check(f"coverage-file-{Path(name).stem}", False, f"{name} has no coverage point")
+            # A package of constants or a wrapper of instances holds no
+            # statement that can be counted, but a file with logic must show
+            # points or it was not simulated.
+            has_logic = any(LOGIC.search(text) for text in sources[name])
+            rows.append(f"{name:<28} no points{'' if has_logic else ' (no logic)'}")
+            if has_logic:
+                check(f"coverage-file-{Path(name).stem}", False, f"{name} has no coverage point")
             continue
         rows.append(f"{name:<28} {figures(row)} {row['waived']:>6}")
     rows.append(f"{'total':<28} {figures(totals)} {totals['waived']:>6}")
@@ -277,7 +284,8 @@ def main():
         check(f"coverage-waiver-{waiver['where']}", waiver["points"] > 0, "removes no point")
 
     # Every cover macro of the RTL reached the data
-    declared = sum(text.count("`KT_COVER(") for name in rtl_files for text in sources[name])
+    declared = sum(len(re.findall(r"`KT_COVER(_CLK)?\(", text))
+                   for name in rtl_files for text in sources[name])
     counted = sum(1 for fields, _ in located if fields["t"] == "user" and fields["f"] in table)
     check("coverage-cover-count", declared == counted,
           f"{declared} cover macros in the RTL, {counted} cover points in the data")
@@ -290,10 +298,10 @@ def main():
     for text in missed:
         print(f"  {text}")
     print()
-    return report(results, args.known)
+    return report(results, args.known, args.step)
 
 
-def report(results, known_path):
+def report(results, known_path, step):
     known = {}
     if known_path and os.path.exists(known_path):
         with open(known_path, encoding="utf-8") as handle:
@@ -315,7 +323,7 @@ def report(results, known_path):
             print(f"FAIL  {name}: {detail}")
     if listed:
         print(f"{listed} known issues failed as listed in {known_path}")
-    print(f"coverage: {passed} passed, {failed} failed")
+    print(f"{step}: {passed} passed, {failed} failed")
     return 1 if failed else 0
 
 
