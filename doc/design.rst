@@ -307,8 +307,26 @@ synchronized request differs. The bundle and the copy are not reset. Each end
 combines its own reset with the other domain's reset, brought in by
 ``kt_cdc_reset_sync`` (asserted at once, released after two edges of the
 local clock), so either reset clears both ends and they restart from equal
-toggles. The copy-valid bit is cleared by the combined reset and set by the
-first copy.
+toggles.
+
+The peer reset clears the receiver's flops at any point of a destination
+period, so none of them drives an output. An output stage that only the
+destination reset clears sits between the receiver and the ports. It takes
+the copy into a hold register one edge after the copy, when the copy register
+can no longer change, and commits it to ``dst_data_o``, ``dst_valid_o`` and
+``dst_update_o`` three edges later. The peer reset also reaches this stage
+through a ``kt_cdc_sync``, and a commit is dropped while the synchronized peer
+reset is low, which also clears ``dst_valid_o``. A source reset that tears the
+copy or hold register near an edge has therefore reached the commit before
+the torn value could be taken, even if the first synchronizer flop resolves
+late. Reading the copy register at the commit, or committing one edge
+sooner, would leave this to a race between two reset paths.
+
+The stage adds four destination cycles between the copy and the outputs. A
+destination reset clears ``dst_valid_o`` at once, and a source reset clears it
+at the third destination edge after it asserts, or the fourth when the
+synchronizer resolves late. Until then the outputs keep their last copy and
+may still take a copy that was taken before the reset.
 
 The configuration mirror of a channel is sent from ``pclk_i`` and its status
 mirror from the channel clock. The status bundle carries the six counters,

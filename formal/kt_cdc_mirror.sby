@@ -2,11 +2,13 @@
 # kt_cdc_mirror.sby : state mirror proofs
 # ============================================================================
 # prove: abc pdr, unbounded
-# cover: every cover point reached within 40 solver steps
+# cover: every cover point reached within 60 solver steps
 #
 # Both clocks and both resets are free inputs, sampled in every step of the
 # solver's own clock, so either clock may run at any rate against the other.
-# No metastability is modelled, so a synchronizer takes exactly two edges.
+# No metastability is modelled, so a synchronizer takes exactly two edges,
+# and a source reset clears dst_valid_o one edge sooner than it can in
+# silicon.
 # sby resolves the paths below from its working folder, so it must be
 # started in formal/.
 
@@ -17,7 +19,7 @@ cover
 [options]
 prove: mode prove
 cover: mode cover
-cover: depth 40
+cover: depth 60
 multiclock on
 
 [engines]

@@ -26,7 +26,6 @@ module kt_cdc_mirror #(
   logic             req_sync;
   logic             ack_q;
   logic             copy;
-  logic             valid_q;
   logic             update_q;
   logic [WIDTH-1:0] data_q;
 
@@ -105,13 +104,11 @@ module kt_cdc_mirror #(
   always_ff @(posedge dst_clk_i or negedge dst_rst_n) begin
     if (!dst_rst_n) begin
       ack_q    <= 1'b0;
-      valid_q  <= 1'b0;
       update_q <= 1'b0;
     end else begin
       update_q <= copy;
       if (copy) begin
-        ack_q   <= !ack_q;
-        valid_q <= 1'b1;
+        ack_q <= !ack_q;
       end
     end
   end
@@ -125,9 +122,74 @@ module kt_cdc_mirror #(
     end
   end
 
-  assign dst_data_o   = data_q;
-  assign dst_valid_o  = valid_q;
-  assign dst_update_o = update_q;
+  // ==========================================================================
+  // Output stage
+  // ==========================================================================
+  // The receiver flops above are cleared by the peer reset at any point of a
+  // dst_clk_i period, so only this stage, which only dst_rst_ni resets, drives
+  // the outputs. The peer reset reaches it through a synchronizer.
+  localparam int unsigned COMMIT = 3;
+
+  logic              peer_alive_q;
+  logic [COMMIT-1:0] commit_q;
+  logic              commit;
+  logic [ WIDTH-1:0] hold_q;
+  logic [ WIDTH-1:0] out_data_q;
+  logic              out_valid_q;
+  logic              out_update_q;
+
+  kt_cdc_sync #(
+    .WIDTH      (1),
+    .RESET_VALUE(1'b0)
+  ) u_peer_alive_sync (
+    .clk_i (dst_clk_i),
+    .rst_ni(dst_rst_ni),
+    .d_i   (dst_peer_rst_n),
+    .q_o   (peer_alive_q)
+  );
+
+  // Hold register
+  // A copy taken at edge T is moved to hold_q at T+1, because data_q is not
+  // safe to read later. When the peer reset clears req_sync and ack_q with
+  // some skew, copy can glitch and tear data_q at T+1 or T+2, and the next
+  // real copy can land at T+3. The same reset can tear hold_q at T+1 through
+  // update_q, and peer_alive_q is only sure to be low two edges after that
+  // (its first flop may resolve late), so the commit is taken at T+4. Two
+  // stages would leave this to a race between two reset paths.
+  always_ff @(posedge dst_clk_i) begin
+    if (update_q) begin
+      hold_q <= data_q;
+    end
+  end
+
+  // Commit
+  assign commit = commit_q[COMMIT-1] && peer_alive_q;
+
+  always_ff @(posedge dst_clk_i or negedge dst_rst_ni) begin
+    if (!dst_rst_ni) begin
+      commit_q     <= '0;
+      out_valid_q  <= 1'b0;
+      out_update_q <= 1'b0;
+    end else begin
+      commit_q     <= {commit_q[COMMIT-2:0], update_q};
+      out_update_q <= commit;
+      if (!peer_alive_q) begin
+        out_valid_q <= 1'b0;
+      end else if (commit) begin
+        out_valid_q <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge dst_clk_i) begin
+    if (commit) begin
+      out_data_q <= hold_q;
+    end
+  end
+
+  assign dst_data_o   = out_data_q;
+  assign dst_valid_o  = out_valid_q;
+  assign dst_update_o = out_update_q;
 
   // ==========================================================================
   // Assertions
@@ -145,9 +207,15 @@ module kt_cdc_mirror #(
   `KT_ASSERT_CLK(CopyOnRequestChange, $changed(ack_q) |-> $past(req_sync != ack_q),
                  dst_clk_i, dst_rst_n)
   `KT_ASSERT_CLK(DataOnlyOnCopy, $changed(data_q) |-> $past(copy), dst_clk_i, dst_rst_n)
-  `KT_ASSERT_CLK(UpdateAfterCopy, dst_update_o == $past(copy), dst_clk_i, dst_rst_n)
-  `KT_ASSERT_CLK(UpdateOnlyWhenValid, dst_update_o |-> dst_valid_o, dst_clk_i, dst_rst_n)
-  `KT_ASSERT_CLK(ValidKnown, !$isunknown({dst_valid_o, dst_update_o}), dst_clk_i, dst_rst_n)
+  `KT_ASSERT_CLK(UpdateAfterCopy, update_q == $past(copy), dst_clk_i, dst_rst_n)
+
+  // Output stage
+  `KT_ASSERT_CLK(OutputOnlyOnUpdate, $changed(dst_data_o) |-> dst_update_o,
+                 dst_clk_i, dst_rst_ni)
+  `KT_ASSERT_CLK(UpdateOnlyWhenValid, dst_update_o |-> dst_valid_o, dst_clk_i, dst_rst_ni)
+  `KT_ASSERT_CLK(ValidLowWithoutPeer, !$past(peer_alive_q) |-> !dst_valid_o,
+                 dst_clk_i, dst_rst_ni)
+  `KT_ASSERT_CLK(ValidKnown, !$isunknown({dst_valid_o, dst_update_o}), dst_clk_i, dst_rst_ni)
   // verilog_format: on
 
 endmodule

@@ -104,6 +104,8 @@ module tb_kt_cdc_mirror;
     .copy_i          (u_dut.copy),
     .req_i           (u_dut.req_q),
     .ack_i           (u_dut.ack_q),
+    .bundle_i        (u_dut.bundle_q),
+    .copy_data_i     (u_dut.data_q),
     .watch_i         (watch),
     .failures_o      (sva_failures)
   );
@@ -129,21 +131,26 @@ module tb_kt_cdc_mirror;
 
   // A copy is followed by the next within three periods of each clock.
   // Four of each are allowed, and six after a reset release, which adds the
-  // two edges of the other side's reset synchronizer.
+  // two edges of the other side's reset synchronizer. A copy reaches the
+  // outputs four destination periods after it is taken.
   function automatic longint round_trip();
     return 64'd8 * (longint'(src_half) + longint'(dst_half));
   endfunction
 
+  function automatic longint land_time();
+    return 64'd8 * longint'(dst_half);
+  endfunction
+
   function automatic longint release_time();
-    return 64'd12 * (longint'(src_half) + longint'(dst_half));
+    return 64'd12 * (longint'(src_half) + longint'(dst_half)) + land_time();
   endfunction
 
   // ==========================================================================
   // Reference model
   // ==========================================================================
-  // The model steps the same handshake on the same edges from the ports
-  // alone. Simulation has no metastability, so the mirror must match it
-  // cycle for cycle.
+  // The model steps the same handshake and output stage on the same edges
+  // from the ports alone. Simulation has no metastability, so the mirror
+  // must match it cycle for cycle.
   logic [      1:0] model_src_peer_q;
   logic [      1:0] model_dst_peer_q;
   logic             model_src_rst_n;
@@ -155,9 +162,15 @@ module tb_kt_cdc_mirror;
   logic [      1:0] model_req_pipe_q;
   logic             model_ack_q;
   logic             model_copy;
-  logic             model_valid_q;
   logic             model_update_q;
   logic [WIDTH-1:0] model_data_q;
+  logic [      1:0] model_alive_q;
+  logic [      2:0] model_commit_q;
+  logic             model_commit;
+  logic [WIDTH-1:0] model_hold_q;
+  logic [WIDTH-1:0] model_out_data_q;
+  logic             model_out_valid_q;
+  logic             model_out_update_q;
 
   always_ff @(posedge src_clk or negedge dst_rst_n) begin
     if (!dst_rst_n) begin
@@ -179,6 +192,7 @@ module tb_kt_cdc_mirror;
   assign model_dst_rst_n = dst_rst_n && model_dst_peer_q[1];
   assign model_load      = (model_ack_pipe_q[1] == model_req_q);
   assign model_copy      = (model_req_pipe_q[1] != model_ack_q);
+  assign model_commit    = model_commit_q[2] && model_alive_q[1];
 
   always_ff @(posedge src_clk or negedge model_src_rst_n) begin
     if (!model_src_rst_n) begin
@@ -197,16 +211,42 @@ module tb_kt_cdc_mirror;
     if (!model_dst_rst_n) begin
       model_req_pipe_q <= '0;
       model_ack_q      <= 1'b0;
-      model_valid_q    <= 1'b0;
       model_update_q   <= 1'b0;
     end else begin
       model_req_pipe_q <= {model_req_pipe_q[0], model_req_q};
       model_update_q   <= model_copy;
       if (model_copy) begin
-        model_ack_q   <= !model_ack_q;
-        model_valid_q <= 1'b1;
-        model_data_q  <= model_bundle_q;
+        model_ack_q  <= !model_ack_q;
+        model_data_q <= model_bundle_q;
       end
+    end
+  end
+
+  // Output stage, which only the destination reset clears
+  always_ff @(posedge dst_clk or negedge dst_rst_n) begin
+    if (!dst_rst_n) begin
+      model_alive_q      <= '0;
+      model_commit_q     <= '0;
+      model_out_valid_q  <= 1'b0;
+      model_out_update_q <= 1'b0;
+    end else begin
+      model_alive_q      <= {model_alive_q[0], model_dst_peer_q[1]};
+      model_commit_q     <= {model_commit_q[1:0], model_update_q};
+      model_out_update_q <= model_commit;
+      if (!model_alive_q[1]) begin
+        model_out_valid_q <= 1'b0;
+      end else if (model_commit) begin
+        model_out_valid_q <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge dst_clk) begin
+    if (model_update_q) begin
+      model_hold_q <= model_data_q;
+    end
+    if (model_commit) begin
+      model_out_data_q <= model_hold_q;
     end
   end
 
@@ -215,28 +255,54 @@ module tb_kt_cdc_mirror;
   // ==========================================================================
   // Every value seen at a source edge since the last reset is kept, and each
   // load of the model is queued until the mirror shows its copy. A fast
-  // sender can load the next value before the update is seen, so up to two
-  // loads can be queued then.
+  // sender can load two more values before the update is seen, so up to
+  // three loads can be queued then. A source reset does not reach the
+  // outputs at once, so the values and loads before it are kept apart as
+  // stale for three destination edges, and an update in that time may take
+  // the oldest stale load.
   bit                          seen_values    [logic [WIDTH-1:0]];
+  bit                          stale_values   [logic [WIDTH-1:0]];
   logic            [WIDTH-1:0] model_loads    [$];
+  logic            [WIDTH-1:0] stale_loads    [$];
   logic                        copy_seen;
   logic                        update_before;
   logic            [WIDTH-1:0] data_before;
   logic                        valid_before;
+  logic                        stale;
+  int unsigned                 src_reset_edges;
   longint                      deadline;
   longint unsigned             updates;
+  longint unsigned             stale_updates;
   longint unsigned             watch_copies;
   longint unsigned             latency_checks;
   longint unsigned             busy_resets;
 
-  // Either reset starts over
-  always @(negedge src_rst_n or negedge dst_rst_n) begin
+  // A destination reset starts over at once
+  always @(negedge dst_rst_n) begin
     busy_resets += longint'(model_loads.size() != 0);
     seen_values.delete();
+    stale_values.delete();
     model_loads.delete();
+    stale_loads.delete();
     copy_seen = 1'b0;
+    stale     = 1'b0;
     #1;
-    check(!dst_valid, "dst_valid_o high just after a reset was asserted");
+    check(!dst_valid, "dst_valid_o high just after a destination reset was asserted");
+  end
+
+  // A source reset makes the current values stale
+  always @(negedge src_rst_n) begin
+    busy_resets += longint'(model_loads.size() != 0);
+    foreach (seen_values[value]) begin
+      stale_values[value] = 1'b1;
+    end
+    foreach (model_loads[index]) begin
+      stale_loads.push_back(model_loads[index]);
+    end
+    seen_values.delete();
+    model_loads.delete();
+    stale           = dst_rst_n;
+    src_reset_edges = 0;
   end
 
   always @(posedge src_rst_n or posedge dst_rst_n) begin
@@ -257,12 +323,19 @@ module tb_kt_cdc_mirror;
   // Outputs are read at the destination edge, with the values of the cycle
   // that ends there.
   always @(posedge dst_clk) begin
-    check(dst_valid === model_valid_q, $sformatf(
-          "dst_valid_o %b, model %b", dst_valid, model_valid_q));
-    check(dst_update === model_update_q, $sformatf(
-          "dst_update_o %b, model %b", dst_update, model_update_q));
+    check(dst_valid === model_out_valid_q, $sformatf(
+          "dst_valid_o %b, model %b", dst_valid, model_out_valid_q));
+    check(dst_update === model_out_update_q, $sformatf(
+          "dst_update_o %b, model %b", dst_update, model_out_update_q));
+    if (model_out_valid_q) begin
+      check(dst_data === model_out_data_q, $sformatf(
+            "dst_data_o %h, model %h", dst_data, model_out_data_q));
+    end
 
-    if (!src_rst_n || !dst_rst_n) begin
+    if (src_reset_edges < 4) begin
+      src_reset_edges++;
+    end
+    if (!dst_rst_n || (!src_rst_n && src_reset_edges > 3)) begin
       check(!dst_valid, "dst_valid_o high in reset");
     end
 
@@ -270,9 +343,14 @@ module tb_kt_cdc_mirror;
       updates++;
       check(!update_before, "dst_update_o high in two cycles in a row");
       check(dst_valid, "dst_update_o without dst_valid_o");
-      check(seen_values.exists(dst_data), $sformatf(
+      check(seen_values.exists(dst_data) || (stale && stale_values.exists(dst_data)), $sformatf(
             "copy %h was never on src_data_i since the last reset", dst_data));
-      if (model_loads.size() == 0 || model_loads.size() > 2) begin
+      if (stale && stale_loads.size() != 0) begin
+        logic [WIDTH-1:0] loaded;
+        loaded = stale_loads.pop_front();
+        stale_updates++;
+        check(dst_data === loaded, $sformatf("copy %h, stale load %h", dst_data, loaded));
+      end else if (model_loads.size() == 0 || model_loads.size() > 3) begin
         check(1'b0, $sformatf("update with %0d loads outstanding", model_loads.size()));
         model_loads.delete();
       end else begin
@@ -284,13 +362,27 @@ module tb_kt_cdc_mirror;
         watch_copies++;
       end
       copy_seen = 1'b1;
-      deadline  = $time + round_trip();
+
+      // A stale copy can land after a release, which sets the later bound
+      if (deadline < $time + round_trip()) begin
+        deadline = $time + round_trip();
+      end
     end else begin
-      check(dst_valid === copy_seen, $sformatf(
+      check(dst_valid === copy_seen || (stale && !dst_valid), $sformatf(
             "dst_valid_o %b with %0s copy since reset", dst_valid, copy_seen ? "a" : "no"));
       if (valid_before && dst_valid) begin
         check(dst_data === data_before, "dst_data_o changed without dst_update_o");
       end
+    end
+
+    // A source reset clears dst_valid_o by its third destination edge, and
+    // no stale copy can land after that
+    if (stale && src_reset_edges > 3) begin
+      check(!dst_valid, "dst_valid_o high four destination edges after a source reset");
+      stale     = 1'b0;
+      copy_seen = 1'b0;
+      stale_values.delete();
+      stale_loads.delete();
     end
 
     // Copy latency while both sides run
@@ -402,7 +494,8 @@ module tb_kt_cdc_mirror;
   endtask
 
   // Busy part with random data and resets, then a quiet part in which the
-  // copy must reach the last source value within two round trips.
+  // copy must reach the last source value within two round trips and the
+  // four destination periods of the output stage.
   task automatic run_phase(input phase_t phase);
     logic [WIDTH-1:0] final_value;
     $display("%s: phase with half periods %0d and %0d, %0d resets in ten round trips", TB_NAME,
@@ -424,7 +517,7 @@ module tb_kt_cdc_mirror;
     final_value = WIDTH'(next_random());
     quiet_value = final_value;
     @(posedge src_clk);
-    #(2 * round_trip());
+    #(2 * round_trip() + land_time());
     check(dst_valid, "no valid copy two round trips after the data settled");
     check(dst_data === final_value, $sformatf(
           "copy %h two round trips after src_data_i settled at %h", dst_data, final_value));
@@ -513,24 +606,27 @@ module tb_kt_cdc_mirror;
 
   initial begin
     longint unsigned seed;
-    seed           = plusarg_seed();
-    rand_state     = 64'h2545_F491_4F6C_DD1D ^ 64'(seed);
-    busy           = 1'b0;
-    updates        = 0;
-    watch_copies   = 0;
-    latency_checks = 0;
-    busy_resets    = 0;
-    src_pulses     = 0;
-    dst_pulses     = 0;
-    short_pulses   = 0;
-    copy_seen      = 1'b0;
-    update_before  = 1'b0;
-    valid_before   = 1'b0;
-    deadline       = 0;
-    watch          = '0;
-    quiet_value    = '0;
-    src_rst_n      = 1'b1;
-    dst_rst_n      = 1'b1;
+    seed            = plusarg_seed();
+    rand_state      = 64'h2545_F491_4F6C_DD1D ^ 64'(seed);
+    busy            = 1'b0;
+    updates         = 0;
+    stale_updates   = 0;
+    watch_copies    = 0;
+    latency_checks  = 0;
+    busy_resets     = 0;
+    src_pulses      = 0;
+    dst_pulses      = 0;
+    short_pulses    = 0;
+    copy_seen       = 1'b0;
+    stale           = 1'b0;
+    src_reset_edges = 4;
+    update_before   = 1'b0;
+    valid_before    = 1'b0;
+    deadline        = 0;
+    watch           = '0;
+    quiet_value     = '0;
+    src_rst_n       = 1'b1;
+    dst_rst_n       = 1'b1;
     #1;
     src_rst_n = 1'b0;
     dst_rst_n = 1'b0;
@@ -573,10 +669,11 @@ module tb_kt_cdc_mirror;
           "only %0d source and %0d destination reset pulses", src_pulses, dst_pulses));
     check(short_pulses > 0, "no one-cycle reset pulse");
     check(busy_resets > 0, "no reset while a load was waiting for its copy");
+    check(stale_updates > 0, "no copy landed between a source reset and the fall of dst_valid_o");
     check(latency_checks > 0, "the copy latency was never checked");
     check(sva_failures == 0, $sformatf("%0d property failures", sva_failures));
-    $display("%s: %0d copies, %0d and %0d reset pulses (%0d one cycle long, %0d during a load)",
-             TB_NAME, updates, src_pulses, dst_pulses, short_pulses, busy_resets);
+    $display("%s: %0d copies (%0d after a source reset), %0d and %0d reset pulses (%0d one cycle long, %0d during a load)",
+             TB_NAME, updates, stale_updates, src_pulses, dst_pulses, short_pulses, busy_resets);
     finish_test();
   end
 
