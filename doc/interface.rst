@@ -1029,7 +1029,7 @@ descrambler state and slot lock, and it clears the channel's configuration
 copy. The registers keep their values.
 
 After the reset is released the channel reloads its configuration from the
-register file within two mirror round trips (section 19.1). Until then it still
+register file within the bound of section 19.1. Until then it still
 stamps every frame start, using the reset configuration of section 18.3, and
 flags each stamp as unconfigured. The counters restart from zero at that first
 configuration copy, so the stamps made before it are not counted. A start block may arrive in the first cycle
@@ -1042,8 +1042,10 @@ channel is not affected.
 
 While ``prst_ni`` is low, ``apb_pready_o`` and ``irq_o`` are low. Every
 register returns to its reset value. The channels keep running, but both lose
-their configuration copy, so their stamps are flagged unconfigured until the
-reset configuration reaches them. At that copy each channel clears its
+their configuration copy at the third or fourth edge of their clock after
+``prst_ni`` falls (section 19.1), so their stamps are flagged unconfigured
+from then until the reset configuration reaches them. A start block before
+that edge still uses the last configuration. At that copy each channel clears its
 counters (section 18.4). The setup phase of an APB access may fall in the
 first cycle after ``prst_ni`` rises.
 
@@ -1509,14 +1511,22 @@ through another. A mirror's sender copies the current value into a bundle
 register, raises a request and loads the next value once the receiver has
 taken the bundle, so the receiver's copy is never older than one round trip.
 A round trip takes at most three cycles of each clock, two of them in
-the synchronizers. A value written to the register file therefore lands in
-the channel's copy within two round trips of the write, which is at most 8
-cycles of ``pclk_i`` and 8 cycles of the channel clock. Every mirrored field is a state (configuration,
+the synchronizers. The receiver passes a copy on four cycles after it takes
+it, once it is sure that no reset of the sender has cut it. A value therefore
+lands in the receiver's copy at most 8 cycles of the sending clock and 12
+cycles of the receiving clock after it was written. A configuration write
+reaches the channel within 8 ``pclk_i`` and 12 channel clock cycles, and a
+channel's status reaches the register file within 8 channel clock and 12
+``pclk_i`` cycles. Every mirrored field is a state (configuration,
 counter value, status level, counter clear number), so a copy that repeats or
 skips a value loses nothing.
 
 Either domain's reset resets both ends of a mirror, and the receiver's copy
-is invalid from the reset until its first new copy. The status mirror's copy
+is invalid from the reset until its first new copy. A reset of the receiver's
+own domain makes the copy invalid at once. A reset of the sender's domain
+makes it invalid at the third or fourth edge of the receiver's clock after the
+reset asserts, and until then the receiver keeps its last copy, so nothing in
+the receiver's domain sees a copy change except at its own clock edge. The status mirror's copy
 validity is shown as ``MIRROR_VALID``, and the configuration mirror's as the
 channel's ``CONFIGURED`` status level.
 
@@ -1641,9 +1651,9 @@ The registers are listed below. Offsets are byte addresses.
      - 0
      - As the transmit stamp registers
 
-A configuration write reaches the channel within two mirror round trips
-(section 19.1) and applies from the next start block at the tap after the
-copy lands (section 18.3).
+A configuration write reaches the channel within the bound of section 19.1
+and applies from the next start block at the tap after the copy lands
+(section 18.3).
 
 20.3 Counter clear
 ------------------
@@ -1740,8 +1750,8 @@ The outcome of requests that meet on one register or resource is listed below.
    * - Status copy landing in the access phase of a read
      - The read returns the copy before the landing
    * - Write while the channel is in reset
-     - The register takes the write, and the channel gets it within two
-       round trips after its reset ends
+     - The register takes the write, and the channel gets it within the
+       bound of section 19.1 after its reset ends
    * - Access while ``prst_ni`` is low
      - Not accepted, ``apb_pready_o`` is low
    * - Event bit set and write of 1 to it in the same cycle
