@@ -136,7 +136,7 @@ class tb_pts_cand;
     end
     if (prev.bypass != cfg.bypass) restart_now = 1'b1;
     if (cfg.configured) begin
-      if (after_prst || (!after_chrst && cfg.clear_seq != seq_taken)) clear_counters();
+      if (after_prst || after_chrst || cfg.clear_seq != seq_taken) clear_counters();
       seq_taken   = cfg.clear_seq;
       after_prst  = 1'b0;
       after_chrst = 1'b0;
@@ -205,7 +205,8 @@ class tb_pts_cand;
                       out_flags, p.flags, p.point_edge, p.slot);
       return 1'b0;
     end
-    if ((p.flags & FLAG_ANY) == 0) begin
+    // an unconfigured stamp is exact to the reset configuration
+    if ((p.flags & FLAG_ANY) == 0 || (p.flags & FLAG_ANY) == FLAG_UNCONF) begin
       if (out_stamp != value_of(p, p.x) && !(p.x_either && out_stamp == value_of(p, !p.x))) begin
         why = $sformatf({"stamp %h, expected %h (fec %0b slot %0d lane %0d x %0b phase %0d ",
                          "delay %0d time %h, point block in edge %0d)"},
