@@ -416,21 +416,31 @@ formal:
 # Each row of the table is applied to its own copy of the tree and run against
 # its test. Elaboration runs first, so a mutant that does not build is
 # reported as a build error and never counted as killed.
-MUTANT_TABLE := dv/mutants/mutants.csv
-MUTANT_JOBS  ?= 4
-MUTANT_IDS   ?=
-MUTANT_RUN    = MUTANT_ELAB='$(call sim_elab,@LIST@,@TOP@)'                      \
+MUTANT_TABLE     := dv/mutants/mutants.csv
+PTS_MUTANT_TABLE := dv/mutants/pts_mutants.csv
+MUTANT_JOBS      ?= 4
+MUTANT_IDS       ?=
+PTS_MUTANT_IDS   ?=
+
+# $(call mutant_run,TABLE,OUT_NAME)
+mutant_run    = MUTANT_ELAB='$(call sim_elab,@LIST@,@TOP@)'                      \
                 MUTANT_SIM='$(call sim_run,@LIST@,@TOP@,@SEED@,@ARGS@)'          \
-                $(PYTHON) dv/mutants/run.py --table $(MUTANT_TABLE) --jobs $(MUTANT_JOBS) \
-                  --timeout $(RUN_TIMEOUT) --seed $(UNIT_SEED) --out $(abspath $(BUILD))/mutants
+                $(PYTHON) dv/mutants/run.py --table $(1) --jobs $(MUTANT_JOBS)    \
+                  --timeout $(RUN_TIMEOUT) --seed $(UNIT_SEED) --out $(abspath $(BUILD))/$(2)
 
 .PHONY: mutants mutants-check
 mutants:
-	@$(MUTANT_RUN) $(MUTANT_IDS)
+	@status=0;                                                                \
+	$(call mutant_run,$(MUTANT_TABLE),mutants) $(MUTANT_IDS) || status=1;     \
+	$(call mutant_run,$(PTS_MUTANT_TABLE),mutants-pts) $(PTS_MUTANT_IDS) || status=1; \
+	exit $$status
 
 # Every row applies and every named test passes without a mutant
 mutants-check:
-	@$(MUTANT_RUN) --check
+	@status=0;                                                                \
+	$(call mutant_run,$(MUTANT_TABLE),mutants) --check || status=1;           \
+	$(call mutant_run,$(PTS_MUTANT_TABLE),mutants-pts) --check || status=1;   \
+	exit $$status
 # ============================================================================
 # Coverage
 # ============================================================================
