@@ -7,6 +7,7 @@ class tb_pts_tests_error extends tb_pts_tests;
     longint unsigned point_edge;
     bit [3:0]        flags;
     bit              after_gap;     // the cycle before the point block had valid low
+    bit [63:0]       stamp;
   } tb_seen_t;
 
   // Tap and stamp outputs as the block sampled them, by channel edge
@@ -47,6 +48,7 @@ class tb_pts_tests_error extends tb_pts_tests;
         r.point_edge = e - 64'(LATENCY);
         r.flags      = t.stamp_flags;
         r.after_gap  = !valid_ring[c][6'(e - 64'(LATENCY) - 1)];
+        r.stamp      = t.stamp;
         seen[c].push_back(r);
       end
     end
@@ -590,6 +592,220 @@ class tb_pts_tests_error extends tb_pts_tests;
     expect_flags(c, from, '{FLAG_UNLOCK}, "alignment falling at the point block");
   endtask
 
+  // ==========================================================================
+  // Starts after a descrambler restart, the tap carrying no slot in between
+  // ==========================================================================
+  static function bit [63:0] descramble(input bit [63:0] payload, input bit [63:0] history);
+    bit [127:0] line;
+    bit [63:0]  clear;
+    line = {payload, history};
+    for (int i = 0; i < 64; i++) clear[i] = line[64 + i] ^ line[25 + i] ^ line[6 + i];
+    return clear;
+  endfunction
+
+  // A random payload whose type byte reads as `btype` after `history`
+  function longint unsigned typed_block(input bit [63:0] history, input bit [7:0] btype);
+    bit [63:0] value;
+    bit [63:0] clear;
+    value      = urand64();
+    clear      = descramble(value, history);
+    value[7:0] = value[7:0] ^ clear[7:0] ^ btype;
+    clear      = descramble(value, history);
+    if (clear[7:0] != btype)
+      tb_error($sformatf("typed block %h reads as type %h, not %h", value, clear[7:0], btype));
+    return value;
+  endfunction
+
+  function longint unsigned stamp_of(input int c, input bit fec, input int slot, input bit lane4,
+                                     input longint unsigned time_value);
+    int delta;
+    delta = spec_delta(fec, slot, lane4, 1'b0);
+    return spec_value(c != 0, time_value, apb.delay[c],
+                      spec_count(c != 0, delta, int'(ch[c].phase)));
+  endfunction
+
+  // The stamp at `index` of those seen: its point block and its value
+  function void expect_stamp(input int c, input int index, input longint unsigned point_edge,
+                             input longint unsigned value, input string label);
+    if (index >= seen[c].size()) begin
+      tb_error($sformatf("%s %s: no stamp to check against point block %0d", ch[c].name, label,
+                         point_edge));
+      return;
+    end
+    tb_check(seen[c][index].point_edge == point_edge,
+             $sformatf("%s %s: stamp %0d cycles after edge %0d, the point block was at edge %0d",
+                       ch[c].name, label, LATENCY, seen[c][index].point_edge, point_edge));
+    tb_check(seen[c][index].stamp == value,
+             $sformatf("%s %s: stamp %h, expected %h", ch[c].name, label, seen[c][index].stamp,
+                       value));
+  endfunction
+
+  static function string order(input bit second);
+    if (second) return "second";
+    return "first";
+  endfunction
+
+  // Puts a start on the tap in the current cycle and its point block, with
+  // the line's payload, in the next one. With `second` an idle block comes
+  // first. Returns the point block's edge, slot and time value.
+  task start_at(input int c, input bit second, input bit [7:0] btype, input bit [63:0] history,
+                output longint unsigned point_edge, output int slot,
+                output longint unsigned time_value);
+    bit [63:0] first;
+    if (second) begin
+      first = typed_block(history, 8'h1E);
+      poke(c, 1'b1, 2'b10, first, 1'b1);
+      wait_cur(c);
+      history = first;
+    end
+    poke(c, 1'b1, 2'b10, typed_block(history, btype), 1'b1);
+    wait_cur(c);
+    point_edge = cur_edge(c);
+    slot       = int'(signed'(ch[c].cur.line_slot));
+    set_header(c, 2'b01);
+    wait_cur(c);
+    time_value = ch[c].cur.time_value;
+  endtask
+
+  // Alignment low for `low` cycles, then `idle` cycles of valid low with
+  // alignment high, then the start. With RS-FEC the gap is the marker slots
+  // of the next codeword, and slot 79 for a gap of five.
+  task late_start(input int c, input int low, input bit gap, input int idle, input bit second,
+                  input bit lane4);
+    int              from;
+    int              slot;
+    int              quiet;
+    bit              fec;
+    bit [3:0]        flags;
+    longint unsigned point_edge;
+    longint unsigned time_value;
+    string           label;
+
+    fec   = ch[c].line_fec;
+    label = $sformatf("start %s after %0d cycles of alignment low and %0d of valid low",
+                      order(second), low, idle);
+    if (gap) label = {label, ", no slots while low"};
+    from  = seen[c].size();
+    if (fec) wait_slot(c, (164 - idle - low) % 80);
+    episode(c, low, gap, -1, 8'h00);
+
+    quiet = 0;
+    if (fec) begin
+      while (ch[c].cur.line_slot != 32'd4) begin
+        if (ch[c].cur.valid) poke(c, 1'b0, 2'(urange(0, 3)), urand64(), 1'b1);
+        wait_cur(c);
+        quiet++;
+      end
+    end else begin
+      repeat (idle) begin
+        poke(c, 1'b0, 2'(urange(0, 3)), urand64(), 1'b1);
+        wait_cur(c);
+        quiet++;
+      end
+    end
+    if (quiet != idle) tb_error($sformatf("%s %s: %0d cycles of valid low", ch[c].name, label, quiet));
+
+    start_at(c, second, lane4 ? 8'h33 : 8'h78, '0, point_edge, slot, time_value);
+    wait_quiet(c);
+
+    // with RS-FEC the realignment also costs the slot lock
+    flags = lane4 ? FLAG_LANE4 : 4'b0000;
+    if (!second || fec) flags |= FLAG_UNLOCK;
+    expect_flags(c, from, '{flags}, label);
+    expect_stamp(c, from, point_edge, stamp_of(c, fec, slot, lane4, time_value), label);
+  endtask
+
+  // The descrambler restarts where a BYPASS change lands, the tap carrying no
+  // slot meanwhile. Lock and alignment stay, so only the restart can flag.
+  task bypass_start(input int c, input bit second, input bit lane4);
+    int              from;
+    int              slot;
+    int              target;
+    bit              fec;
+    bit [3:0]        flags;
+    bit [7:0]        btype;
+    longint unsigned point_edge;
+    longint unsigned time_value;
+    string           label;
+
+    fec   = ch[c].line_fec;
+    btype = lane4 ? 8'h66 : 8'h78;
+    flags = lane4 ? FLAG_LANE4 : 4'b0000;
+    // long enough for the tracker to relock after the last realignment
+    ch[c].hold_gap = 1'b1;
+    wait_edges(c, 200);
+
+    // bypassed: the start is read as it is and is never flagged unlocked
+    apb.set_mode(c, fec, 1'b1);
+    wait_landing(c);
+    label  = "start first after BYPASS set";
+    from   = seen[c].size();
+    target = 4 * urange(1, 18) + urange(0, 2);
+    if (fec) wait_slot(c, target + 1);
+    else wait_cur(c);
+    start_at(c, 1'b0, btype, '0, point_edge, slot, time_value);
+    // terminate and idle, so the receive decoder passes the next start
+    poke(c, 1'b1, 2'b10, (urand64() << 8) | 64'h87, 1'b1);
+    wait_cur(c);
+    poke(c, 1'b1, 2'b10, (urand64() << 8) | 64'h1E, 1'b1);
+    wait_quiet(c);
+    expect_flags(c, from, '{flags}, label);
+    expect_stamp(c, from, point_edge, stamp_of(c, fec, slot, lane4, time_value), label);
+
+    // descrambling again: a start read against zeros is flagged
+    apb.set_mode(c, fec, 1'b0);
+    wait_landing(c);
+    label  = $sformatf("start %s after BYPASS cleared", order(second));
+    from   = seen[c].size();
+    target = 4 * urange(1, 18) + urange(int'(second), 2);
+    if (fec) wait_slot(c, target - int'(second));
+    else wait_cur(c);
+    ch[c].hold_gap = 1'b0;
+    wait_cur(c);
+    start_at(c, second, btype, '0, point_edge, slot, time_value);
+    wait_quiet(c);
+    if (!second) flags |= FLAG_UNLOCK;
+    expect_flags(c, from, '{flags}, label);
+    expect_stamp(c, from, point_edge, stamp_of(c, fec, slot, lane4, time_value), label);
+  endtask
+
+  task restart_episodes(input int c);
+    for (int idle = 1; idle <= 5; idle++) begin
+      late_start(c, 1, 1'b0, idle, 1'b0, idle[0]);
+      late_start(c, urange(2, 20), urange(0, 1) != 0, idle, 1'b0, !idle[0]);
+      late_start(c, urange(1, 20), urange(0, 1) != 0, idle, 1'b1, urange(0, 1) != 0);
+    end
+    bypass_start(c, 1'b0, 1'b0);
+    bypass_start(c, 1'b0, 1'b1);
+    bypass_start(c, 1'b1, urange(0, 1) != 0);
+  endtask
+
+  // ALIGN and LOCK as the register file shows them, alignment held low for
+  // well over a status crossing
+  task align_status(input int c);
+    bit [31:0] value;
+    int        other;
+    other = 1 - c;
+    expect_lock(c, 1'b1, "before the alignment loss");
+    ch[c].hold_align_low = 1'b1;
+    wait_edges(c, 60);
+    settle_status(c);
+    apb.read(KT_PTS_REG_STATUS, value);
+    tb_check(!value[8 * c + KT_PTS_ST_ALIGN] && !value[8 * c + KT_PTS_ST_LOCK],
+             $sformatf("%s alignment low: STATUS %h, ALIGN and LOCK should be 0", ch[c].name, value));
+    tb_check(value[8 * other + KT_PTS_ST_ALIGN],
+             $sformatf("%s alignment low: STATUS %h, ALIGN of the %s channel should be 1",
+                       ch[c].name, value, ch[other].name));
+
+    ch[c].hold_align_low = 1'b0;
+    wait_edges(c, 60);
+    settle_status(c);
+    apb.read(KT_PTS_REG_STATUS, value);
+    tb_check(value[8 * c + KT_PTS_ST_ALIGN] && value[8 * other + KT_PTS_ST_ALIGN],
+             $sformatf("%s alignment back: STATUS %h, both ALIGN should be 1", ch[c].name, value));
+    expect_lock(c, 1'b1, "after the alignment loss");
+  endtask
+
   task align_episodes();
     set_clocks(64'(urange(2_000_000, 12_000_000)), real'(urange(-100, 100)));
     start();
@@ -601,8 +817,20 @@ class tb_pts_tests_error extends tb_pts_tests;
       wait_edges(c, 50);
       clear_counts(c);
       directed_episodes(c);
+      restart_episodes(c);
       settle_status(c);
       for (int i = 0; i < NUM_CNT; i++) expect_counter(c, i, "directed line errors");
+    end
+
+    // the same restarts with RS-FEC, every codeword carrying marker slots
+    for (int c = 0; c < 2; c++) begin
+      retune(c, 1'b1, 1'b1, random_delay(), 7'(urange(0, 127)), real'(urange(-100, 100)), 1);
+      wait_edges(c, 200);
+      clear_counts(c);
+      restart_episodes(c);
+      settle_status(c);
+      for (int i = 0; i < NUM_CNT; i++) expect_counter(c, i, "restarts with RS-FEC");
+      align_status(c);
     end
 
     // random episodes in mid-traffic on both channels, with and without RS-FEC
