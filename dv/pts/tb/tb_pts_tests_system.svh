@@ -632,6 +632,258 @@ class tb_pts_tests_system extends tb_pts_tests_error;
     end
   endtask
 
+  // ==========================================================================
+  // Register reset with the line quiet
+  // ==========================================================================
+  task read_counters(input int c, output bit [31:0] values[NUM_CNT]);
+    for (int i = 0; i < NUM_CNT; i++) apb.read(any_low(chan_base(c) + 12'(4 * i)), values[i]);
+  endtask
+
+  // Moves every counter of both channels, then lets the line go quiet. The
+  // mark faults need RS-FEC on the line and in the channel.
+  task raise_counters();
+    for (int c = 0; c < 2; c++) begin
+      traffic_on(c);
+      ch[c].raw_pct = 20;
+    end
+    wait_edges(0, 300);
+    for (int c = 0; c < 2; c++) begin
+      ch[c].bad_header = urange(1, 4);
+      ch[c].force_mark = 1;
+    end
+    wait_edges(0, 400);
+    for (int c = 0; c < 2; c++) ch[c].drop_mark = 1;
+    wait_edges(0, 400);
+    quiet_both();
+    for (int c = 0; c < 2; c++) ch[c].raw_pct = 0;
+  endtask
+
+  // The clear that a register reset brings raises no event, whether the
+  // clear number before it was 0 or not
+  task reset_without_events(input bit clear_first);
+    bit [31:0]       values[NUM_CNT];
+    bit [31:0]       value;
+    bit [31:0]       status;
+    bit [5:0]        l;
+    longint unsigned enabled_edge;
+    int              irq_edges;
+
+    for (int c = 0; c < 2; c++)
+      retune(c, 1'b1, 1'b1, random_delay(), 7'(urange(0, 127)), real'(urange(-100, 100)),
+             random_marker_period());
+    if (clear_first) begin
+      repeat (urange(1, 3)) begin
+        apb.clear_counters(2'b11);
+        wait_trips(0, 2);
+        wait_trips(1, 2);
+      end
+    end
+    raise_counters();
+
+    for (int c = 0; c < 2; c++) begin
+      apb.check_counters(c);
+      read_counters(c, values);
+      foreach (values[i])
+        tb_check(values[i] != 0, $sformatf("%s %s reads 0 before the register reset, clear number %0d",
+                                           ch[c].name, CNT_NAMES[i], apb.clear_seq[c]));
+    end
+    apb.write(KT_PTS_REG_INT_STATUS, 32'hFFFF_FFFF);
+    read_int_status(value);
+    tb_check(value == 0, $sformatf("INT_STATUS %h after writing 1s with the line quiet", value));
+
+    // the reset clears INT_ENABLE, so enable every event after it
+    register_reset(urange(1, 12), 1'b0);
+    apb.write(KT_PTS_REG_INT_ENABLE, 32'hFFFF_FFFF);
+    enabled_edge = p_ck.edges;
+    wait_trips(0, 6);
+    wait_trips(1, 6);
+
+    read_int_status(value);
+    tb_check(value == 0,
+             $sformatf("INT_STATUS %h after a register reset with the line quiet, clear number %0s",
+                       value, clear_first ? "past 0" : "0"));
+    irq_edges = 0;
+    for (longint unsigned e = enabled_edge + 1; e <= p_ck.edges; e++)
+      if (irq_at.exists(e) && irq_at[e]) irq_edges++;
+    tb_check(irq_edges == 0 && apb.bus.irq === 1'b0,
+             $sformatf("irq_o high in %0d pclk cycles after a register reset with every event enabled",
+                       irq_edges));
+    apb.read_check(KT_PTS_REG_INT_ENABLE);
+    read_status(status);
+    for (int c = 0; c < 2; c++) begin
+      l = levels(status, c);
+      tb_check(l[KT_PTS_ST_MIRROR] && l[KT_PTS_ST_CONFIGURED],
+               $sformatf("%s levels %b after the register reset, no status copy since", ch[c].name, l));
+      read_counters(c, values);
+      foreach (values[i])
+        tb_check(values[i] == 0, $sformatf("%s %s reads %0d after the register reset",
+                                           ch[c].name, CNT_NAMES[i], values[i]));
+      apb.check_counters(c);
+    end
+    apb.write(KT_PTS_REG_INT_ENABLE, 32'd0);
+  endtask
+
+  // ==========================================================================
+  // STATUS in the first cycle after prst_ni rises
+  // ==========================================================================
+  // A read whose setup phase is the first cycle after prst_ni rises
+  task register_reset_read(input int cycles, input bit [11:0] addr, output bit [31:0] rdata);
+    apb.port.get();
+    apb.prst_assert();
+    repeat (cycles - 1) @(posedge p_ck.clk);
+    fork
+      apb.prst_release();
+      begin
+        @(posedge p_ck.clk);
+        apb.bus.psel    <= 1'b1;
+        apb.bus.penable <= 1'b0;
+        apb.bus.pwrite  <= 1'b0;
+        apb.bus.paddr   <= addr;
+        apb.bus.pstrb   <= 4'h0;
+        @(posedge p_ck.clk);
+        apb.bus.penable <= 1'b1;
+        @(posedge p_ck.clk);
+        tb_check(apb.bus.pready === 1'b1 && apb.bus.pslverr === 1'b0,
+                 $sformatf("read %h in the first cycle after prst_ni rose: pready %b pslverr %b",
+                           addr, apb.bus.pready, apb.bus.pslverr));
+        rdata = apb.bus.prdata;
+        apb.bus.psel    <= 1'b0;
+        apb.bus.penable <= 1'b0;
+      end
+    join
+    apb.port.put();
+  endtask
+
+  // IN_RESET follows the channel resets only, whatever prst_ni does
+  task check_first_status(input bit [31:0] status, input int held, input string where);
+    bit [5:0] l;
+    for (int c = 0; c < 2; c++) begin
+      l = levels(status, c);
+      tb_check(l[KT_PTS_ST_IN_RESET] == (c == held),
+               $sformatf("%s: %s IN_RESET %b in the first cycle after prst_ni rose, expected %b",
+                         where, ch[c].name, l[KT_PTS_ST_IN_RESET], c == held));
+      tb_check(l[KT_PTS_ST_MIRROR] || l[KT_PTS_ST_CONFIGURED:KT_PTS_ST_LOCK] == 0,
+               $sformatf("%s: %s levels %b, LOCK, ALIGN and CONFIGURED set without a status copy",
+                         where, ch[c].name, l));
+    end
+  endtask
+
+  task status_first_cycle();
+    bit [31:0] status;
+    traffic_on(0);
+    traffic_on(1);
+    wait_edges(0, 200);
+    repeat (3) begin
+      register_reset_read(urange(1, 6), any_low(KT_PTS_REG_STATUS), status);
+      check_first_status(status, -1, "both channels running");
+      wait_trips(0, 2);
+      wait_trips(1, 2);
+    end
+
+    // one channel held in reset across the register reset
+    for (int c = 0; c < 2; c++) begin
+      ch[c].ck.reset_assert();
+      wait_pclk(urange(3, 10));
+      register_reset_read(urange(1, 6), any_low(KT_PTS_REG_STATUS), status);
+      check_first_status(status, c, $sformatf("%s in reset", ch[c].name));
+      wait_pclk(urange(0, 20));
+      ch[c].ck.reset_release();
+      wait_trips(0, 3);
+      wait_trips(1, 3);
+      check_running(0, "after the register reset with a channel in reset");
+      check_running(1, "after the register reset with a channel in reset");
+    end
+  endtask
+
+  // ==========================================================================
+  // Register reset soon after a channel reset
+  // ==========================================================================
+  // prst_ni falls a few pclk cycles after the channel leaves reset, before
+  // the channel's first configuration copy can land, while bad headers and a
+  // few frames reach the tap. With hold set, prst_ni stays low until those
+  // stamps have left, so every event of the window comes before the copy
+  // that follows the register reset and the counters must read exactly what
+  // comes after it. A short pulse is checked against the scoreboard, whose
+  // candidates cover every landing cycle.
+  task register_reset_after_channel(input int c, input bit hold);
+    int          window_bad;
+    int          later_bad;
+    int          later_frames;
+    int          kept;
+    int unsigned unconf_at;
+    int unsigned stamps_at;
+    bit [31:0]   values[NUM_CNT];
+    bit [31:0]   expected[NUM_CNT];
+
+    quiet(c);
+    unconf_at  = unconf_stamps[c];
+    window_bad = urange(1, 4);
+    ch[c].ck.reset_assert();
+    wait_edges(c, urange(2, 10));
+
+    // queued between edges, so the first tap cycle after the release takes it
+    @(negedge ch[c].ck.clk);
+    repeat (window_bad) ch[c].raw(2'b10, 64'h0000_0000_0000_001E);
+    repeat (2) ch[c].raw(2'b10, 64'h0000_0000_0000_001E);
+    repeat (urange(1, 3)) ch[c].frame(64, ch[c].random_start_type(), 2);
+    ch[c].bad_header = window_bad;
+    if (!hold) traffic_on(c);
+    ch[c].ck.reset_release();
+
+    wait_pclk(hold ? 0 : urange(0, 2));
+    apb.port.get();
+    apb.prst_assert();
+    if (hold) begin
+      kept = 0;
+      while ((ch[c].bad_header != 0 || kpm_line_pending(ch[c].line) != 0 || !ch[c].idle()) &&
+             kept < 5000) begin
+        @(posedge ch[c].ck.clk);
+        kept++;
+      end
+      wait_edges(c, 4);
+    end
+    repeat (urange(0, 2)) @(posedge p_ck.clk);
+    apb.prst_release();
+    apb.port.put();
+    wait_trips(c, 6);
+
+    if (hold) begin
+      tb_check(unconf_stamps[c] > unconf_at,
+               $sformatf("%s: no unconfigured stamp between its release and the register reset",
+                         ch[c].name));
+      read_counters(c, values);
+      foreach (values[i])
+        tb_check(values[i] == 0,
+                 $sformatf("%s %s reads %0d after a register reset soon after its own reset",
+                           ch[c].name, CNT_NAMES[i], values[i]));
+
+      // only what follows the copy is counted
+      later_bad    = urange(1, 5);
+      later_frames = urange(2, 6);
+      stamps_at    = ch[c].stamps;
+      repeat (later_bad) ch[c].raw(2'b10, 64'h0000_0000_0000_001E);
+      repeat (2) ch[c].raw(2'b10, 64'h0000_0000_0000_001E);
+      repeat (later_frames) ch[c].frame(64, ch[c].random_start_type(), 2);
+      ch[c].bad_header = later_bad;
+      quiet(c);
+      tb_check(ch[c].stamps - stamps_at == later_frames,
+               $sformatf("%s: %0d stamps for %0d frames after the register reset", ch[c].name,
+                         ch[c].stamps - stamps_at, later_frames));
+      expected = '{default: 0};
+      expected[CNT_STARTS] = later_frames;
+      expected[CNT_BADHDR] = later_bad;
+      read_counters(c, values);
+      foreach (values[i])
+        tb_check(values[i] == expected[i],
+                 $sformatf("%s %s reads %0d, expected %0d after the register reset soon after its own reset",
+                           ch[c].name, CNT_NAMES[i], values[i], expected[i]));
+    end else begin
+      quiet(c);
+    end
+    apb.check_counters(c);
+    apb.check_last_stamp(c);
+  endtask
+
   task resets();
     int order[$];
     set_clocks(64'(urange(2_560_000, 20_000_000)), real'(urange(-100, 100)));
@@ -653,6 +905,15 @@ class tb_pts_tests_system extends tb_pts_tests_error;
       else register_reset_alone();
       traffic_on(0);
       traffic_on(1);
+    end
+
+    // no counter clear has been written yet, so the clear number is still 0
+    reset_without_events(1'b0);
+    reset_without_events(1'b1);
+    status_first_cycle();
+    for (int c = 0; c < 2; c++) begin
+      register_reset_after_channel(c, 1'b1);
+      register_reset_after_channel(c, 1'b0);
     end
 
     receive_reset_short_frames();
