@@ -1032,7 +1032,7 @@ After the reset is released the channel reloads its configuration from the
 register file within the bound of section 19.1. Until then it still
 stamps every frame start, using the reset configuration of section 18.3, and
 flags each stamp as unconfigured. The counters restart from zero at that first
-configuration copy, so the stamps made before it are not counted. A start block may arrive in the first cycle
+configuration copy, so the stamps that leave before it are not counted. A start block may arrive in the first cycle
 after release. While a channel is in reset, the register file shows
 ``IN_RESET`` for it and reads its counters and ``STAMP_LO`` as 0. The other
 channel is not affected.
@@ -1497,8 +1497,11 @@ has no flag set is off by the sum of the parts below.
      - p × 10\ :sup:`-6` × (\|count\| × 2,542.0024 + \|delay\|) LSB, at most
        52 LSB for the UI term at 100 ppm
 
-The sum stays far below the required 1 ns. On transmit the line runs on the
-transmit clock, so p is 0.
+On transmit the line runs on the transmit clock, so p is 0. On receive the
+sum stays below 1 ns as long as \|RX_DELAY\| is below 9 us at 100 ppm, and
+a tap-to-MDI delay is a few hundred nanoseconds in practice. A larger delay
+is accepted and computed exactly, but the p ppm part of it alone then exceeds
+1 ns.
 
 19 Clock crossing
 =================
