@@ -226,7 +226,7 @@ module tb_kt_pts_channel;
     tap[c].phase   = '0;
 
     if (valid && pending[c]) begin
-      pending_stamp[c].due         = cycle + N;
+      pending_stamp[c].due         = cycle + 64'(N);
       pending_stamp[c].point_error = header != 2'b01;
       due_queue[c].push_back(pending_stamp[c]);
       pending[c] = 1'b0;
@@ -251,7 +251,7 @@ module tb_kt_pts_channel;
 
     // The restart zeroes the history after the slot of its own cycle
     if (valid) begin
-      history[c] = {payload, history[c]} >> 64;
+      history[c] = 58'({payload, history[c]} >> 64);
     end
     if (!align || (bypass != bypass_before[c])) begin
       history[c] = '0;
