@@ -331,7 +331,14 @@ may still take a copy that was taken before the reset.
 The configuration mirror of a channel is sent from ``pclk_i`` and its status
 mirror from the channel clock. The status bundle carries the six counters,
 the last stamp and its flags, lock, alignment, the configured bit and the
-counter clear number last taken, 271 bits in all.
+count of counter clears, 271 bits in all. The output stages of the four mirrors
+add about 1,300 flops (``make synth-pts``), most of them the hold and output
+registers of the two status mirrors, which is the price of outputs that never
+change off the local clock.
+
+The channel reset level in ``STATUS`` comes from a ``kt_cdc_reset_sync`` of
+the channel reset on ``pclk_i``, so it is right in the first cycle after a
+register reset.
 
 8 Reset behaviour
 =================
@@ -341,8 +348,9 @@ receive decoder, the descrambler history and the slot tracker, and through
 the mirrors it clears both the configuration copy in the channel and the
 status copy in the register file. A register reset clears the registers and,
 through the mirrors, the same two copies, while the channel's pipeline and
-counters keep running. The channel tells the two cases apart with a bit that
-its own reset sets and its first configuration copy clears. A first copy
-with the bit set only takes the counter clear number, and a first copy
-without it clears the counters, as the specification requires after a
-register reset.
+counters keep running. The channel clears its counters at the first
+configuration copy after either reset, which it recognizes as an update while
+its registered copy-valid bit is still low, and at any copy whose clear
+number differs from the one it last took. It counts the clears it performs
+and returns the count with its status, so the register file can tell a clear
+from a change of a counter and raises no event for it.
