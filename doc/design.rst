@@ -1,6 +1,6 @@
 ..
    ==========================================================================
-   design.rst : Kamet-TC microarchitecture
+   design.rst : Kamet microarchitecture
    ==========================================================================
 
 ###########################

@@ -156,3 +156,137 @@ time the paths from the asynchronous clear of a flop to the outputs, so they
 are timed in the layout run of ``make pnr`` from the clock tree stage on, with
 recovery and removal, and the run fails if any of them misses or is not timed.
 ``make pnr`` is not part of ``make ci``.
+
+3 PCS timestamp unit findings
+=============================
+
+The plan of the PCS timestamp unit was reviewed in one round in the same way.
+Its findings and the tests that cover them are listed below. The status gives
+the result in the last run of ``make test`` and ``make formal`` on this tree.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 8 30 16 10
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Test
+     - Status
+   * - PR-1
+     - Start blocks in consecutive slots on receive, or a hi_ber episode
+       with block lock still high, gave a stamp for a start that the MAC
+       never saw, so every later frame was paired with the stamp before it.
+     - high
+     - The receive channel follows the Clause 49 receive state and stamps
+       only the starts passed to the MAC. Alignment valid means lock without
+       hi_ber, and no start is stamped while it is low.
+     - ``make test``: ``line_rate``, ``align_episodes`` (stamp count against
+       the testbench's own receive decoder), ``make formal``:
+       ``kt_pts_stamps``
+     - passes
+   * - PR-2
+     - A stray slot-0 mark at cycle 117 between marks at 0, 80 and 160 moved
+       the count without losing lock, so the point block at 130 was stamped
+       65 UI (2.5 ns) late and unflagged.
+     - high
+     - A misplaced mark or alignment low drops lock, the count follows the
+       mark, and lock returns only on a mark where the count is already 0.
+       Stamps meanwhile are flagged unlocked.
+     - ``make test``: ``marks`` (the case above, a realignment, missing marks
+       and marker slots, every stamp exact or flagged)
+     - passes
+   * - PR-3
+     - With RX_DELAY 250 ns and a 50 MHz pclk, a pulse of rx_rst_ni under
+       minimum frames left about three stamps 250 ns wrong and unflagged
+       while the channel held its reset configuration.
+     - high
+     - The channel keeps a configuration-valid bit that its reset clears and
+       its first copy sets, and flags stamps made before it unconfigured.
+       The per-channel enable was dropped.
+     - ``make test``: ``resets`` (the case above with a 20 ns pclk, every
+       stamp exact or flagged, the stamp count after release)
+     - passes
+   * - PR-4
+     - A one-cycle reset of one end of a state mirror let the sender load a
+       new bundle while the receiver copied the old one, so the copy mixed
+       two bundles.
+     - high
+     - Either reset resets both ends through reset synchronizers, and the
+       receiver's copy-valid bit is cleared by either reset. After a later
+       review the receiver also passes a copy on only once a reset of the
+       sender can no longer have cut it.
+     - ``make formal``: ``kt_cdc_mirror`` (independent clocks and resets),
+       ``make test``: ``unit-kt_cdc_mirror``, ``resets`` (random reset
+       pulses on every domain)
+     - passes
+   * - PR-5
+     - Receive with RS-FEC, count -203 UI, far end at +100 ppm: the nominal
+       UI put the stamp 51.6 LSB from the true line time, which a 1-LSB check
+       against the line fails and a time bus in step with the receive clock
+       hides.
+     - medium
+     - The specification states the budget in three parts: arithmetic, time
+       bus truncation and p ppm of the UI term and the delay.
+     - ``make test``: ``accuracy_rx`` and every other test (each stamp within
+       1 LSB of the formula on the sampled time bus and within the budget of
+       the model's exact line time, at 0 and ±100 ppm)
+     - passes
+
+4 PCS timestamp unit findings against the RTL
+=============================================
+
+Once the RTL of the PCS timestamp unit was written, it was read against the
+specification by an engineer who had not written it, with cases worked cycle
+by cycle and an independent model run beside it. The faults shown are listed
+below with their fixes. Where a finding showed the specification to be
+unclear, the specification was made exact in the same change.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 8 30 16 10
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Test
+     - Status
+   * - RR-1
+     - A register reset after traffic, with the counter clear number still
+       0, set counter bits of ``INT_STATUS``, because the channel's clear at
+       its first copy looked like a counter change to the event rule.
+     - medium
+     - The channel returns a count of the clears it performs, and the event
+       rule compares that count instead of the clear number.
+     - ``make test``: ``resets``
+     - passes
+   * - RR-2
+     - A reset of one domain cleared the copy-valid bit of a mirror's
+       receiver in the other domain at any point of its clock period, so a
+       start block in that cycle could take a torn configuration unflagged.
+     - medium
+     - The receiver passes a copy on four cycles after it takes it, through
+       a hold register, and clears its valid bit on its own clock when the
+       sender's reset shows through a synchronizer.
+     - ``make formal``: ``kt_cdc_mirror`` (outputs change only on an update,
+       valid falls within three edges of a sender reset),
+       ``unit-kt_cdc_mirror``
+     - passes, but zero-delay runs cannot show the metastable case itself
+   * - RR-3
+     - ``IN_RESET`` read 1 for running channels for two cycles after a
+       register reset, because its synchronizer was reset by ``prst_ni``.
+     - low
+     - The level comes from a reset synchronizer of the channel reset on
+       ``pclk_i``, which ``prst_ni`` does not touch.
+     - ``make test``: ``resets``
+     - passes
+   * - RR-4
+     - A register reset shortly after a channel reset, before the channel's
+       first configuration copy, did not clear the counters.
+     - low
+     - The counters restart at the first configuration copy after either
+       reset.
+     - ``make test``: ``resets``
+     - passes

@@ -1,6 +1,6 @@
 ..
    ==========================================================================
-   verification.rst : Kamet-TC verification methods and results
+   verification.rst : Kamet verification methods and results
    ==========================================================================
 
 ######################
@@ -1169,3 +1169,260 @@ injection points. The RTL did not change, so the release and its ``ID`` stay
 at 1.0. ``make test``, ``make mutants`` and ``make coverage`` were run on that
 tree and passed. ``make ci``, ``make gatesim``, ``make pnr`` and ``make equiv``
 were not run again, and the upset tests do not run on the netlist.
+
+#####################################
+PCS timestamp unit verification
+#####################################
+
+11 Approach
+===========
+
+The PCS timestamp unit has its own reference model in ``dv/pts/model``, a C
+program called over DPI-C and written from the specification by engineers
+who did not read the RTL. It is a bit-level serial timeline of the line. It
+encodes frames into 64b/66b blocks with starts in both lanes, scrambles them,
+transcodes each group of four blocks into 257 bits, frames them with the
+parity bits into 5,280-bit codewords and places the codeword marker slots.
+The offset of any lane's first bit from its slot is read from where the
+model's own transcoder put it, so it checks the offset formula of the
+specification instead of repeating it. The model also holds a channel
+predictor (its own descrambler with the restart rule, slot tracker, start and
+point logic and receive decoder) and the exact stamp arithmetic. The line
+time of a point bit is computed as an exact rational number from the time of
+the clock edge that sampled the point block, the delay, the phase and, on
+receive, the line's offset in ppm. The model's self-test (run ``pts-model`` of
+``make test``) checks the descrambler against its scrambler, the transcoded
+offset of every lane of every slot against the formula, the codeword layout,
+the predictor on hand-made receive sequences and the arithmetic against its
+bound.
+
+The top-level testbench in ``dv/pts/tb`` drives both taps, both time buses
+and the APB port, with the three clocks exact to the femtosecond. The receive
+clock runs at up to ±100 ppm and its time bus follows it, truncated to the
+LSB. The testbench keeps a second model of each channel in SystemVerilog,
+including a receive decoder written from the specification's table, and
+compares it with the C predictor every cycle. Every stamp is checked for its
+latency of exactly 10 cycles, its order and its flags. An unflagged stamp must
+equal the specification's formula on the sampled time bus exactly, lie
+within 1 LSB of the same formula with the exact UI, and lie within the
+specification's budget of the model's exact line time. On receive the stamp
+count must equal the count of frame starts the testbench's decoder passes to
+the MAC. While a configuration copy is in flight, the testbench runs one copy
+of its channel model per possible landing cycle, so a stamp must match one
+configuration whole and the old and the new never alternate. Counters, status
+levels and the last stamp are read back through the APB port.
+
+Every test runs in the simulator and in Verilator from a random register
+state on a fixed seed, with every assertion of the RTL on, and stops on a
+watchdog. The stamp arithmetic, the channel and the mirror also have unit
+testbenches, whose expected values come from models of their own.
+
+12 Tests
+========
+
+The top-level tests are listed below. ``make test`` runs them with the seeds
+of ``dv/pts/tb/tests.txt``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 58 12 12
+
+   * - Test
+     - Checks
+     - Specification
+     - Review
+   * - ``accuracy_tx``, ``accuracy_rx``
+     - Starts in every slot and both lanes, x of 0 and 1, RS-FEC on and
+       off, scrambled and clear, random delays and phases, receive at 0,
+       +100 and -100 ppm
+     - 18
+     - PR-5
+   * - ``line_rate``
+     - Back-to-back minimum frames, start blocks in consecutive slots, the
+       receive stamp count against the testbench's decoder
+     - 15, 18.6
+     - PR-1
+   * - ``config_change``
+     - Delay and mode writes in mid-traffic, one configuration per stamp
+     - 18.3, 20.2, 21
+     -
+   * - ``marks``
+     - A stray mark, a realignment to a new codeword phase, missing marks,
+       marker slots between a start and its point block, lock windows and
+       the mark counters
+     - 17, 18.5
+     - PR-2
+   * - ``align_episodes``
+     - Alignment low and hi_ber episodes, descrambler restarts, back-to-back
+       starts on receive, a start followed by a control block, invalid sync
+       headers, the ``ALIGN`` and ``LOCK`` levels
+     - 15, 16, 18.5
+     - PR-1
+   * - ``fec_change``
+     - An RS-FEC mode change in both directions with stamps in flight
+     - 17, 21
+     -
+   * - ``clocks``
+     - pclk from 2 to 20 ns, a stopped channel clock with the stall level,
+       its event and reads that complete
+     - 19.2, 20.4
+     -
+   * - ``resets``
+     - Each reset alone in mid-traffic, a receive reset under minimum frames
+       with a 20 ns pclk and a 250 ns delay, a register reset while the
+       channels run, random reset pulses on every domain, an access and a
+       start block in the first cycle after each reset
+     - 12, 18.4, 19.1
+     - PR-3, PR-4
+   * - ``registers``
+     - Map, reset values, strobes, errors, counter clear, events and
+       interrupt, stall timeout, the stamp holding rule
+     - 20
+     -
+
+13 Results
+==========
+
+The figures below come from one ``make test`` run on this tree (16 runs in
+each simulator). The formula error is the distance of an unflagged stamp from
+the formula with the exact UI, and the line error its distance from the
+model's exact line time.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 25 25
+
+   * - Figure
+     - Target
+     - Result
+   * - Stamp against the formula with the exact UI, every unflagged stamp
+       (``make test``, every test)
+     - within 1 LSB
+     - at most 0.4994 LSB (45,640 stamps in the simulator, 46,131 in
+       Verilator), and equal to the specification's rounded formula on
+       every one
+   * - Transmit stamp against the model's exact line time
+       (``make test``)
+     - within the budget of specification section 18.7
+     - at most 1.367 LSB (21 fs), at least 0.14 LSB inside the budget
+   * - Receive stamp against the exact line time at 0 and ±100 ppm,
+       delays up to 300 ns (``make test``)
+     - below 1 ns, within the budget
+     - at most 1,655 LSB (25.3 ps)
+   * - Receive stamp against the exact line time, random delays over the
+       full signed range (``make test``)
+     - within the budget
+     - at most 206,349 LSB (3.15 ns, almost all of it 100 ppm of a delay of
+       up to 32 us), at least 0.02 LSB inside the budget
+   * - Latency from the point block at the tap to the stamp (``make test``,
+       every stamp)
+     - one value, at most 16 cycles
+     - 10 cycles on every stamp
+   * - Stamps lost, repeated or out of order (``make test``, every test)
+     - none, receive count equal to the decoder's
+     - none. 52,319 stamps in the simulator and 52,912 in Verilator, each
+       paired with its start, apart from 137 and 119 lost in flight to a
+       channel reset as specified
+   * - Stamps in ``config_change`` and ``resets`` matching one configuration
+       whole (``make test``)
+     - every stamp
+     - every stamp
+
+Stamps whose tap cycles a test overrode by hand (forced marks, headers or
+alignment), or whose RS-FEC mode differed from the line's during a mode
+change, are checked against the formula but not against the line, about
+4,000 in each simulator. The receive figures with delays over 300 ns show the
+ppm part of the budget, which the specification bounds.
+
+14 Unit testbenches and proofs
+==============================
+
+The unit testbenches and formal proofs of the block are listed below. Each
+unit testbench computes its expected values with a model of its own.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 52 22
+
+   * - Run
+     - Checks
+     - Result
+   * - ``unit-kt_pts_stamp_calc``
+     - Every slot, both lanes, x of 0 and 1, RS-FEC on and off, both
+       directions, phases 0 to 127, full-range delays, time near the 64-bit
+       wrap, stamps in consecutive cycles, reset in mid-stream, latency 7
+       from the point record
+     - 132,373 checks, none failed
+   * - ``unit-kt_pts_channel``
+     - Both channels on random scrambled or clear blocks with gaps,
+       alignment drops, configuration-valid changes and resets, every stamp's
+       cycle and flags against the testbench's own channel model
+     - 19,745 checks, none failed
+   * - ``unit-kt_cdc_mirror``
+     - Random clock ratios, random reset pulses at both ends while busy,
+       every output copy against the value the sender loaded, latency,
+       settling, the synchronizers
+     - 341,086 checks, none failed
+   * - ``formal-kt_cdc_mirror``
+     - Independent clocks and resets: a valid output equals a value the
+       sender loaded after the last reset, outputs change only with an
+       update, valid falls within three edges of a sender reset, every copy
+       lands whole
+     - 11 assertions proved unbounded (abc pdr), 8 covers reached
+   * - ``formal-kt_pts_stamps``
+     - Both channels, any tap traffic and configuration: one stamp for
+       every start, none without one, exactly 10 cycles after the point
+       block, in order, at most one stamp for two starts in consecutive
+       valid slots on receive
+     - 17 assertions proved unbounded (k-induction, depth 12), 5 covers
+       reached
+
+The properties of both proofs are also written as concurrent assertions and
+run in the unit testbenches of the mirror and the channel.
+
+15 Mutants
+==========
+
+The block has its own table of 30 deliberate test bugs,
+``dv/mutants/pts_mutants.csv``, drawn by ``draw.py --block pts`` across its
+units and run by ``make mutants`` beside the Kamet-TC table. Each row is
+applied to a copy of the tree and run against the test it names. In the last
+run 29 were killed and one is waived. Row m09 inverts the condition that
+loads the mirror's hold register. That register guards a copy against a tear
+by a metastable reset, which no zero-delay run can produce, and without such
+a tear the copy register changes only at a copy edge and copies are at least
+three edges apart, so the fault's hold register holds the same copy at the
+commit. Two rows first survived and gained checks: m17 (a descrambler restart
+forgotten across cycles without a valid slot) is killed by ``align_episodes``
+since it puts such cycles between the restart and a start, and m26 (``ALIGN``
+stuck at 1) by ``resets`` and by the ``ALIGN`` reads of ``align_episodes``.
+
+16 Coverage
+===========
+
+``make coverage`` measures the block on its own file list with its own waiver
+file, ``dv/pts/coverage_waivers.txt``, from the top-level tests and the unit
+testbenches of the mirror, the stamp arithmetic and the channel. In the last
+run it reached 145 of 145 line points and 143 of 144 branch points, and every
+one of the 20 cover points of the RTL. The branch missed is the saturation of
+the stall counter, which needs 131,071 cycles without a status copy. The
+package, the reset synchronizer and the top level hold no statement that
+Verilator counts.
+
+17 Limits
+=========
+
+The following were not run or are not covered:
+
+* Layout, equivalence and gate-level runs of the block. ``make synth-pts``
+  was run, and the figures are in the README.
+* Metastability. No run models a flop that resolves late, so the mirror's
+  output stage is argued in ``doc/design.rst`` and waived as mutant m09
+  rather than shown by a failing run.
+* Receive line errors with delays of several microseconds exceed 1 ns, as the
+  specification's budget allows. Realistic delays were checked separately.
+* Stamps of a tap overridden by hand are checked against the formula only.
+* The stall counter's saturation and a status copy that lands in the access
+  phase of a read are not reached by a test.
+* Regressions over further seeds were run once by the engineers who wrote the
+  tests, not as part of ``make test``.
