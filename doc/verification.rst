@@ -1166,9 +1166,10 @@ After the release, the counter rule of the residue checks was written into
 the specification, the fault tests were changed to check every counter to
 that rule, and the upper residence difference and the low carry became
 injection points. The RTL did not change, so the release and its ``ID`` stay
-at 1.0. ``make test``, ``make mutants`` and ``make coverage`` were run on that
-tree and passed. ``make ci``, ``make gatesim``, ``make pnr`` and ``make equiv``
-were not run again, and the upset tests do not run on the netlist.
+at 1.0. ``make ci``, with ``make gatesim``, was run on the tree that also
+holds the PCS timestamp unit, from a clean clone through ``.ci/run``, and
+passed. ``make pnr`` and ``make equiv`` were not run again, and the upset
+tests do not run on the netlist.
 
 #####################################
 PCS timestamp unit verification
