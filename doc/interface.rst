@@ -1665,8 +1665,9 @@ A write of 1 to ``COUNTER_CLEAR`` bit 0 (bit 1) adds one, modulo 256, to the
 transmit (receive) counter clear number, which travels in the channel's
 configuration. The channel clears its counters when the number it receives
 differs from the one it last took (section 18.4). The counter registers show
-the cleared values from the next status copy after that, at most two round
-trips after the write.
+the cleared values from the next status copy after that, within the two
+crossing bounds of section 19.1 (configuration, then status) after the
+write.
 
 20.4 Status and interrupt
 -------------------------
