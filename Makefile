@@ -72,6 +72,11 @@ VLT_DIR      := $(BUILD)/verilator
 VLT_BIN      := $(VLT_DIR)/$(TB_TOP)
 VLT_FLAGS    := --binary --assert --timing --x-assign unique --x-initial unique
 
+# $(call vlt_build,FILE_LIST,TOP,DIR,LOG_NAME) builds a top-level testbench
+vlt_build     = rm -f $(3)/$(2) && verilator $(VLT_FLAGS) -j $(JOBS) -F $(1) --top-module $(2) \
+                  --Mdir $(3) -o $(2) > $(LOGS)/$(4).log 2>&1 \
+                  || { echo "Verilator build failed, see $(LOGS)/$(4).log"; exit 1; }
+
 # Each "name seed" line of the test list becomes the test id name-seed. Lines
 # that break the format are left out here and fail the test-list check.
 HASH         := \#
@@ -231,10 +236,7 @@ $(STATUS)/verilator-pts-%: $(PTS_VLT_BIN)
 
 .PHONY: $(PTS_VLT_BIN)
 $(PTS_VLT_BIN):
-	@rm -f $@
-	@verilator $(VLT_FLAGS) -j $(JOBS) -F $(PTS_TB_LIST) --top-module $(PTS_TB_TOP) \
-	  --Mdir $(PTS_VLT_DIR) -o $(PTS_TB_TOP) > $(LOGS)/verilator-pts-build.log 2>&1 \
-	  || { echo "Verilator build failed, see $(LOGS)/verilator-pts-build.log"; exit 1; }
+	@$(call vlt_build,$(PTS_TB_LIST),$(PTS_TB_TOP),$(PTS_VLT_DIR),verilator-pts-build)
 
 # Reset from X, in the simulator with every register left at X
 $(STATUS)/reset-x:
@@ -248,10 +250,7 @@ $(STATUS)/verilator-%: $(VLT_BIN)
 
 .PHONY: $(VLT_BIN)
 $(VLT_BIN):
-	@rm -f $@
-	@verilator $(VLT_FLAGS) -j $(JOBS) -F $(TB_LIST) --top-module $(TB_TOP) \
-	  --Mdir $(VLT_DIR) -o $(TB_TOP) > $(LOGS)/verilator-build.log 2>&1 \
-	  || { echo "Verilator build failed, see $(LOGS)/verilator-build.log"; exit 1; }
+	@$(call vlt_build,$(TB_LIST),$(TB_TOP),$(VLT_DIR),verilator-build)
 
 # Egress pcaps of every top-level run, decoded independently, on the RTL and
 # on the netlist
@@ -262,26 +261,25 @@ $(STATUS)/pcaps $(STATUS)/gate-pcaps:
 # ============================================================================
 # Synthesis
 # ============================================================================
+# $(call synth_block,STEP,TOP,SDC,OUT_DIR,FILE_LIST,SOURCES,RESETS)
+define synth_block
+test -n "$(6)" || { echo "$(1): no sources in $(5)"; exit 1; };                         \
+for lib in $(SLOW_LIBS); do test -f $$lib || { echo "$(1): $$lib is missing"; exit 1; }; done; \
+rm -rf $(4) && mkdir -p $(4) &&                                                          \
+{ $(call synth_run,$(2),$(3),$(4),$(SLOW_LIBS),$(DONT_USE),$(RTL_DIR),$(6),$(7))         \
+  || { tail -n 20 $(4)/synth.log; echo "$(1): failed, see $(4)"; exit 1; }; } &&         \
+sed 's/^/$(1): /' $(4)/summary.txt
+endef
+
 synth:
-	@test -n "$(RTL_SOURCES)" || { echo "synth: no sources in $(RTL_LIST)"; exit 1; }
-	@for lib in $(SLOW_LIBS); do test -f $$lib || { echo "synth: $$lib is missing"; exit 1; }; done
-	@rm -rf $(SYNTH_DIR)
-	@mkdir -p $(SYNTH_DIR)
-	@$(call synth_run,$(TOP),$(SDC),$(SYNTH_DIR),$(SLOW_LIBS),$(DONT_USE),$(RTL_DIR),$(RTL_SOURCES),rst_ni) \
-	  || { tail -n 20 $(SYNTH_DIR)/synth.log; echo "synth: failed, see $(SYNTH_DIR)"; exit 1; }
-	@sed 's/^/synth: /' $(SYNTH_DIR)/summary.txt
+	@$(call synth_block,synth,$(TOP),$(SDC),$(SYNTH_DIR),$(RTL_LIST),$(RTL_SOURCES),rst_ni)
 
 # The PCS timestamp unit, all three clocks at 2.56 ns
 PTS_SYNTH_DIR := $(BUILD)/synth-pts
 
 .PHONY: synth-pts
 synth-pts:
-	@for lib in $(SLOW_LIBS); do test -f $$lib || { echo "synth-pts: $$lib is missing"; exit 1; }; done
-	@rm -rf $(PTS_SYNTH_DIR)
-	@mkdir -p $(PTS_SYNTH_DIR)
-	@$(call synth_run,$(PTS_TOP),$(PTS_SDC),$(PTS_SYNTH_DIR),$(SLOW_LIBS),$(DONT_USE),$(RTL_DIR),$(PTS_SOURCES),tx_rst_ni rx_rst_ni prst_ni) \
-	  || { tail -n 20 $(PTS_SYNTH_DIR)/synth.log; echo "synth-pts: failed, see $(PTS_SYNTH_DIR)"; exit 1; }
-	@sed 's/^/synth-pts: /' $(PTS_SYNTH_DIR)/summary.txt
+	@$(call synth_block,synth-pts,$(PTS_TOP),$(PTS_SDC),$(PTS_SYNTH_DIR),$(PTS_RTL_LIST),$(PTS_SOURCES),tx_rst_ni rx_rst_ni prst_ni)
 
 # ============================================================================
 # Gate-level simulation
