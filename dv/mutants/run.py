@@ -205,8 +205,6 @@ def main():
     parser.add_argument("--check", action="store_true",
                         help="check the rows and the unmutated tests, and run no mutant")
     parser.add_argument("--keep", action="store_true", help="keep the mutated copies")
-    parser.add_argument("--units", default="",
-                        help="comma-separated units whose rows run, every unit if empty")
     args = parser.parse_args()
     args.out = args.out.resolve()
 
@@ -224,14 +222,7 @@ def main():
     unknown = set(args.ids) - {row["id"] for row in rows}
     if unknown:
         sys.exit(f"mutants: no row {' '.join(sorted(unknown))}")
-    units = {unit for unit in args.units.split(",") if unit}
-    unknown_units = units - {row["unit"] for row in rows}
-    if unknown_units:
-        sys.exit(f"mutants: no row of unit {' '.join(sorted(unknown_units))}")
-    selected = [row for row in rows if (not args.ids or row["id"] in args.ids)
-                and (not units or row["unit"] in units)]
-    if not selected:
-        sys.exit("mutants: no row selected")
+    selected = [row for row in rows if not args.ids or row["id"] in args.ids]
     args.out.mkdir(parents=True, exist_ok=True)
     passed = failed = 0
 
