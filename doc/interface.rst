@@ -7,8 +7,9 @@
 Kamet-TC interface specification
 #################################
 
-Sections 1 to 10 specify the transparent clock (``kt_tc_top``) and sections 11
-to 21 the PCS timestamp unit (``kt_pts_top``). Each block is used alone.
+Sections 1 to 10 specify the transparent clock (``kt_tc_top``), sections 11
+to 21 the PCS timestamp unit (``kt_pts_top``) and sections 22 to 33 the
+time-of-day counter (``kt_tod_top``). Each block is used alone.
 
 1 Function
 ==========
@@ -1766,3 +1767,1043 @@ The outcome of requests that meet on one register or resource is listed below.
      - Each stamp keeps the ``FEC`` of its start block's configuration. The
        change clears the slot lock, so stamps with RS-FEC on are flagged
        unlocked until two marks 80 cycles apart have been seen
+
+###########################################
+Time-of-day counter interface specification
+###########################################
+
+The sections below specify the time-of-day counter (``kt_tod_top``). It is a
+block of its own and shares no port, register or clock with the other blocks.
+
+22 Function
+===========
+
+The time-of-day counter keeps two times in one clock domain. The time of day
+is the PTP time, in seconds, nanoseconds below 10\ :sup:`9` and a fraction,
+and a phase and frequency servo steers it from the phase of a 1PPS input or
+from phase samples that software measures with PTP. The time bus is a free
+running 64-bit count of scaled nanoseconds (ns x 2\ :sup:`16`) that Kamet-TC
+and the PCS timestamp unit take as their time input. It advances by the
+programmed period alone and is never stepped, slewed, loaded or steered, so a
+residence or a stamp difference measured on it is never cut by a servo action.
+Software relates the two through a pair of values read from one cycle
+(section 31.6). The block drives a 1PPS output from the time of day.
+
+Inside the block both times are held in units of 2\ :sup:`-48` ns, 32 bits
+below the least significant bit of the ports. Times are in units of
+2\ :sup:`-16` ns unless a unit is given.
+
+23 Clocks and resets
+====================
+
+The block has two clock domains, listed below. Each has its own active-low
+asynchronous reset, which the integrator must assert and release from a flop
+clocked by that domain's clock.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 12 36 40
+
+   * - Clock
+     - Reset
+     - Frequency
+     - Ports
+   * - ``clk_i``
+     - ``rst_ni``
+     - 390.625 MHz nominal, any reference whose period is programmed
+     - ``pps_i``, ``tod_o``, ``time_o``, ``pps_o``
+   * - ``pclk_i``
+     - ``prst_ni``
+     - up to 390.625 MHz, any ratio to ``clk_i``
+     - APB4 and ``irq_o``
+
+``pps_i`` is asynchronous to both clocks. Configuration, commands and status
+cross between the domains through state mirrors (section 30), so a register is
+read without waiting on ``clk_i`` and a stopped ``clk_i`` never stalls the APB
+port.
+
+Cycle 0 of the time domain is the ``clk_i`` period that begins at the first
+rising edge at which ``rst_ni`` is high. Cycle numbers below count from there.
+
+23.1 Time-domain reset
+----------------------
+
+While ``rst_ni`` is low, ``tod_o`` and ``time_o`` are 0, ``pps_o`` is low and
+``pps_i`` is ignored. The reset restarts both times at zero and clears the
+servo, the 1PPS units, the counters of section 31.5, the last capture and the
+time-set flag, so the time of day reads as not set until the first load or
+step. It puts the reset configuration in use, which is the reset value of
+every configuration register in section 31.2 (nominal period, servo off,
+1PPS output off). The registers keep their values.
+
+The register file shows ``IN_RESET`` from the moment ``rst_ni`` falls until two
+``pclk_i`` edges after it rises. A command in flight is dropped (section
+26.1), and command writes get an error until the first status copy after the
+reset shows the time domain configured. After the reset the time domain puts
+the registers' configuration in use with its first configuration copy whose
+``APPLY`` bit is set.
+
+23.2 Register reset
+-------------------
+
+While ``prst_ni`` is low, ``apb_pready_o`` and ``irq_o`` are low. Every
+register returns to its reset value, ``APPLY`` included. The time domain loses
+its configuration copy (section 30) but keeps the configuration in use, its
+two times, their rate, the servo state and the counters, because the copies
+that reach it after the reset carry ``APPLY`` clear. Software restores the
+configuration registers from the copy of the configuration in use (section
+31.7) and sets ``APPLY`` again. The first configuration copy after the reset
+takes the command number and the counter clear number without acting on them
+(sections 26.1 and 31.5). The setup phase of an APB access may fall in the
+first cycle after ``prst_ni`` rises.
+
+24 Ports
+========
+
+The ports are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 6 8 60
+
+   * - Port
+     - Dir
+     - Width
+     - Function
+   * - ``clk_i``, ``pclk_i``
+     - in
+     - 1
+     - Clocks (section 23)
+   * - ``rst_ni``, ``prst_ni``
+     - in
+     - 1
+     - Active-low asynchronous resets (section 23)
+   * - ``pps_i``
+     - in
+     - 1
+     - 1PPS input, asynchronous, rising edge on the second (section 28)
+   * - ``tod_o``
+     - out
+     - 94
+     - Time of day: [93:46] seconds, [45:16] nanoseconds, [15:0] fraction of a
+       nanosecond in 2\ :sup:`-16` ns
+   * - ``time_o``
+     - out
+     - 64
+     - Time bus in 2\ :sup:`-16` ns, unsigned, modulo 2\ :sup:`64`
+   * - ``pps_o``
+     - out
+     - 1
+     - 1PPS output (section 29)
+   * - ``apb_psel_i``, ``apb_penable_i``, ``apb_pwrite_i``
+     - in
+     - 1
+     - APB4 control
+   * - ``apb_paddr_i``
+     - in
+     - 12
+     - APB4 byte address
+   * - ``apb_pwdata_i``, ``apb_prdata_o``
+     - in, out
+     - 32
+     - APB4 data
+   * - ``apb_pstrb_i``
+     - in
+     - 4
+     - APB4 write strobes
+   * - ``apb_pprot_i``
+     - in
+     - 3
+     - APB4 protection, ignored
+   * - ``apb_pready_o``, ``apb_pslverr_o``
+     - out
+     - 1
+     - APB4 ready and error (section 31.1)
+   * - ``irq_o``
+     - out
+     - 1
+     - Interrupt, active high, on ``pclk_i`` (section 31.4)
+
+``tod_o``, ``time_o`` and ``pps_o`` come from flops.
+
+25 Time counter
+===============
+
+25.1 Formats
+------------
+
+The time bus ``B`` is a 96-bit unsigned count of 2\ :sup:`-48` ns, modulo
+2\ :sup:`96`. ``time_o`` shows its upper 64 bits.
+
+The time of day ``T`` has a 48-bit seconds field, a 30-bit nanoseconds field
+below 10\ :sup:`9` and a 48-bit fraction in 2\ :sup:`-48` ns. ``tod_o`` shows
+the seconds, the nanoseconds and the upper 16 bits of the fraction. The
+seconds wrap at 2\ :sup:`48`. Adding a nonnegative amount carries from the
+fraction into the nanoseconds and from the nanoseconds into the seconds when
+they reach 10\ :sup:`9`.
+
+The period ``P`` is the programmed length of one ``clk_i`` cycle, a 20-bit
+count of nanoseconds and a 48-bit fraction, so periods up to about 1 ms can be
+programmed. Its reset value is 2.56 ns rounded to the nearest
+2\ :sup:`-48` ns, 720,575,940,379,279 (nanoseconds 2, fraction
+157,625,986,957,967).
+
+25.2 Advance
+------------
+
+In every cycle ``m`` the time bus and the time of day advance as follows::
+
+   B(m+1) = B(m) + P(m)                       modulo 2^96
+   T(m+1) = T(m) + P(m) + A(m) + S(m)
+
+``P(m)`` is the period in use in cycle ``m``, ``A(m)`` the frequency adjustment
+in use (section 27.5) and ``S(m)`` the slew delta while a slew runs and 0
+otherwise (section 26.4), all in 2\ :sup:`-48` ns and the last two signed.
+Both times are 0 in cycle 0. The time bus only ever takes the first rule: no
+command, no servo action and no adjustment reaches it.
+
+The frequency limit in use is ``L(m) = min(FREQ_LIMIT, floor(P(m) / 4))``.
+The adjustment always lies within ``[-L, L]``, and a slew delta is clamped to
+the same quarter of the period when the slew starts, so the increment of the
+time of day stays above half the period and the time of day never runs
+backwards except by a step or a load. Because the increment is less than
+2\ :sup:`21` ns, the nanoseconds wrap at most once per cycle.
+
+25.3 Output latency
+-------------------
+
+``tod_o`` and ``time_o`` in cycle ``n`` show ``T(n-4)`` and ``B(n-4)`` for
+``n`` of 4 or more, and 0 before, so both show the two times of one cycle.
+``time_o`` therefore changes first in cycle 5, to the upper 64 bits of
+``P(0)``, and from then on moves in every cycle by the upper 64 bits of the
+period in use or by one more, as the carry from the hidden 32 bits gives.
+
+26 Commands
+===========
+
+26.1 Handshake
+--------------
+
+Software issues a command by writing its operands to ``CMD_ARG0`` to
+``CMD_ARG3`` and its code to ``CMD`` (section 31.3). The write adds one, modulo
+256, to the command number ``SEQ``, and the command with its operands rides the
+configuration mirror to the time domain. The time domain executes a command
+when a valid configuration copy brings a number that differs from the number
+it last executed, and returns the executed number ``EXECUTED`` with its status.
+The first valid copy after any reset of either domain sets the executed number
+to the copy's number without executing, so a reset can neither replay nor
+split a command.
+
+The command is busy from the write until a status copy returns its number.
+``BUSY`` is high while any of the following holds: a command is pending, the
+time domain is in reset (``IN_RESET``), the register file has no valid status
+copy, the status copy shows the time domain not configured, or the status
+copy's ``EXECUTED`` differs from ``SEQ``. A command write while ``BUSY`` is high
+gets ``PSLVERR``, changes nothing and is counted in ``CMD_ERRORS``.
+
+A command is pending from its write until a valid status copy returns
+``EXECUTED`` equal to ``SEQ`` with the time domain configured. If ``IN_RESET``
+is high while a command is pending, the command is dropped: it stops being
+pending, ``DROPPED`` is set until the next accepted command write, the
+``DROPPED`` event is raised and ``CMD_DROPPED`` counts it. A dropped command
+is never executed afterwards, because the first copy after the reset takes its
+number without executing it. A command that the time domain executed just
+before its reset is also reported dropped, and the reset has undone its effect.
+
+26.2 Step
+---------
+
+A step adds a signed offset ``o`` in 2\ :sup:`-16` ns, with ``|o|`` below one
+second, to the time of day. A step executed in cycle ``m`` gives::
+
+   T(m+1) = (T(m) + P(m) + A(m) + S(m)) + o x 2^32
+
+where the nanoseconds and fraction are taken as one number ``x`` in
+2\ :sup:`-48` ns, 10\ :sup:`9` x 2\ :sup:`48` is added to ``x`` and one is
+taken from the seconds if ``x`` is negative, and 10\ :sup:`9` x 2\ :sup:`48` is
+taken from ``x`` and one added to the seconds if ``x`` reaches it. The seconds
+wrap modulo 2\ :sup:`48`. A step from the servo (section 27.2) follows the same
+rule. A step sets the time-set flag.
+
+When a step command and a servo step meet in one cycle, the command's step is
+applied in that cycle and the servo's in the next, so both act.
+
+26.3 Load
+---------
+
+A load executed in cycle ``m`` sets ``T(m+1)`` to the loaded seconds,
+nanoseconds and 16-bit fraction, with the 32 hidden fraction bits zero. It
+cancels a running slew and sets the time-set flag. A servo step that meets a
+load in the same cycle is applied in the next cycle, to the loaded time.
+
+26.4 Slew and cancel
+--------------------
+
+A slew with delta ``D`` (signed, 2\ :sup:`-48` ns) and count ``N`` executed in
+cycle ``m`` adds ``D'`` to the increments of cycles ``m`` to ``m+N-1``, where
+``D'`` is ``D`` clamped to ``[-floor(P(m)/4), floor(P(m)/4)]`` and to the
+signed 64-bit range. A slew with ``N`` = 0 stops a running slew and adds
+nothing. A slew replaces a running slew, whose remaining cycles are dropped. A
+cancel stops a running slew from its execution cycle on. A step does not
+affect a running slew, and a load cancels it.
+
+26.5 Sample
+-----------
+
+A sample command gives the servo the phase sample ``e`` in software mode
+(section 27.1). In the other modes it is executed and has no effect. A sample
+command that the time domain takes while the servo is busy waits and executes
+in the first cycle after the busy time (section 27.6).
+
+27 Servo
+========
+
+27.1 Samples
+------------
+
+A sample ``e`` is the signed phase error of the local time of day against the
+reference in 2\ :sup:`-16` ns, positive when the local time is ahead. In
+1PPS mode (``SERVO_MODE`` = 1) each accepted 1PPS edge gives a sample (section
+28.5), and sample commands have no effect. In software mode
+(``SERVO_MODE`` = 2) the samples come from sample commands, and 1PPS edges are
+still captured and counted but give no sample. With the servo off
+(``SERVO_MODE`` = 0 or 3) no sample is taken and the adjustment in use is the
+manual ``FREQ_ADJ`` (section 27.5).
+
+Each sample is used in the configuration in use in its sample cycle. It is
+first clamped to ``[-E, E]`` with ``E`` = 10\ :sup:`9` x 2\ :sup:`16` - 1
+(65,535,999,999,999), just below one second, so that a step by ``-e`` is
+always a legal step. The clamped value is kept as the last sample
+(``SAMPLE``). Below, ``e`` is the clamped value.
+
+27.2 Step decision
+------------------
+
+The servo steps when ``|e| > STEP_THRESHOLD`` and the step mode allows it. In
+step mode 0 it may always step, in mode 1 only while its state before the
+sample is not locked, and in modes 2 and 3 never. A step applies ``-e`` to the
+time of day (section 26.2), leaves the integrator and the adjustment as they
+are, counts the step in ``SERVO_STEPS``, clears the lock count and sets the
+state to acquiring. A sample that does not step runs the filter below, even
+when ``|e|`` is above the threshold.
+
+27.3 Filter
+-----------
+
+Each gain ``K`` is an unsigned 16-bit mantissa ``M`` with a signed 6-bit shift
+``s`` (-32 to +31). With ``x = -e``, which fits in 47 bits and a sign, a gain
+term is::
+
+   p = x * M                                 exact, 64-bit signed
+   scale(K, x) = sat64(p * 2^s)              for s >= 0
+   scale(K, x) = floor((p + 2^(-s-1)) / 2^(-s))   for s < 0
+
+``sat64`` saturates to ``[-(2^63 - 1), 2^63 - 1]``, and the right shift rounds
+half up, toward plus infinity. The integrator ``I`` and the adjustment ``A``
+are then::
+
+   I' = clamp(I + scale(KI, x), -L, L)
+   A' = clamp(I' + scale(KP, x), -L, L)
+
+The sums are exact before the clamp. A sample whose ``I'`` or ``A'`` was
+clamped counts once in ``FREQ_CLAMPS``. Because the integrator is clamped at
+the same limit, it never winds up beyond the adjustment's range. Gains cover
+sample intervals from 10\ :sup:`3` to 10\ :sup:`9` cycles. For example, a
+proportional factor ``g`` at an interval of ``N`` cycles takes
+``M x 2^s`` near ``g x 2^32 / N``, which is about 7.7 for ``g`` = 0.7 at one
+second and 390.625 MHz.
+
+27.4 States
+-----------
+
+The servo has the states listed below. ``SERVO_STATE`` shows the code.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 16 76
+
+   * - Code
+     - State
+     - Held while
+   * - 0
+     - off
+     - the servo mode in use is off
+   * - 1
+     - acquiring
+     - the servo has been switched on or has stepped, and no sample has
+       run the filter since
+   * - 2
+     - tracking
+     - samples run the filter, and the lock rule is not met
+   * - 3
+     - locked
+     - the lock rule has been met, and no unlock has followed
+   * - 4
+     - holdover
+     - a 1PPS pulse went missing in 1PPS mode, and no sample has arrived since
+
+The lock count counts consecutive samples with ``|e| < LOCK_THRESHOLD``, up to
+255. A sample at or above the threshold, a step of the servo, a step or load
+command and the entry into holdover clear it. A sample that runs the filter
+then sets the state as follows. In the locked state it stays locked unless
+``|e| > UNLOCK_THRESHOLD``, which makes it tracking. In any other state it
+becomes locked when the lock count reaches ``LOCK_COUNT`` (a ``LOCK_COUNT`` of
+0 acts as 1) and tracking otherwise. A step or load command makes a locked
+servo tracking and leaves the other states as they are.
+
+In 1PPS mode a missing pulse (section 28.7) puts a servo that is not off into
+holdover: the adjustment is set to the integrator and stays there, and the
+lock count is cleared. Further missing pulses change nothing. The next accepted
+pulse gives a sample, which is taken as in any state that is not locked, so it
+may step, and which ends holdover.
+
+27.5 Adjustment in use and mode changes
+---------------------------------------
+
+With the servo off, the adjustment in use is ``clamp(FREQ_ADJ, -L, L)``, so a
+manual adjustment needs ``FREQ_LIMIT`` too. Otherwise it is the servo's
+adjustment ``A``. A change of the servo mode in use has the effect below, in
+the cycle after the new configuration is in use.
+
+* To off: state off, integrator 0, adjustment the manual one.
+* From off to 1PPS or software mode: state acquiring, lock count 0, the
+  integrator set to the clamped manual adjustment and the adjustment equal to
+  it, so the rate does not jump.
+* Between 1PPS and software mode: state acquiring and lock count 0, with the
+  integrator and adjustment kept.
+
+When the limit in use ``L`` changes, the integrator and the adjustment are
+clamped to the new limit in the cycle after the new configuration is in use.
+This clamp is not counted.
+
+27.6 Busy time
+--------------
+
+The servo takes a sample in one cycle and is busy for the 16 cycles that
+follow. By their end its step has been applied to the time of day, and its
+state, lock count, integrator, adjustment, last sample and counters have their
+new values. No sample can arrive while it is busy: 1PPS samples are at least
+32 cycles apart (section 28.6), and a sample command that is taken while the
+servo is busy waits (section 26.5). A step or load command that meets a sample
+in the busy time is applied to the state after the sample's own change.
+
+28 1PPS input
+=============
+
+28.1 Filter and arming
+----------------------
+
+``pps_i`` passes a two-flop synchronizer. Its output is filtered: a filtered
+edge is taken when the synchronized level has been high for ``F`` consecutive
+cycles, where ``F`` is ``PPS_FILTER`` (0 acts as 1). A high run that ends
+before it reaches ``F`` cycles is a glitch and counts in ``PPS_GLITCHED``.
+
+The detector is armed once it has seen the synchronized level low, and takes
+at most one filtered edge per high run. It starts disarmed at the end of a
+time-domain reset and the synchronizer starts high, so a ``pps_i`` that is
+already high when the reset ends gives no edge and no glitch until it has been
+low.
+
+28.2 Capture
+------------
+
+Let ``k`` be the first rising edge of ``clk_i`` at which the synchronizer's
+first flop takes ``pps_i`` high. The filtered edge of that run, if the run
+lasts, is captured in cycle ``c = k + F + 2``, and the raw capture is
+``tod_o`` in cycle ``c``. Because ``pps_i`` is asynchronous, ``k`` is the edge
+after the rise of ``pps_i`` or the one after that.
+
+28.3 Compensation and phase error
+---------------------------------
+
+The compensated capture is the raw capture minus ``PPS_COMP`` (signed, in
+2\ :sup:`-16` ns), with a borrow or carry of one second as for a step.
+Software sets ``PPS_COMP`` to ``(F + 2)`` periods plus the delay of the pad,
+the cable and the synchronizer's first flop, so that the compensated capture
+lies within one period of the time of day at the true edge. The phase error
+is the compensated capture's distance to the nearest second boundary. With
+``x`` the compensated nanoseconds and fraction in 2\ :sup:`-16` ns, ``e = x``
+if ``x`` is below 5 x 10\ :sup:`8` x 2\ :sup:`16` and ``e = x - 10^9 x 2^16``
+otherwise, so ``e`` lies in ``[-0.5 s, +0.5 s)``.
+
+28.4 Overtaking steps and loads
+-------------------------------
+
+A step that first shows in ``tod_o`` in one of the cycles ``c+1`` to ``c+6`` is
+added to the compensated capture, with the same borrow and carry rule, before
+the phase error is taken, because the capture would otherwise be measured
+against a time that no longer holds. A load that first shows in those cycles
+discards the capture, which then counts as rejected. The servo takes the
+sample of an accepted edge in the cycle that follows.
+
+28.5 Acceptance
+---------------
+
+An edge is rejected and counted in ``PPS_REJECTED`` when any of the following
+holds; otherwise it is accepted and counted in ``PPS_ACCEPTED``:
+
+* Holdoff: it is captured less than 32 cycles after the capture of the last
+  accepted edge, or the time bus has advanced by less than ``PPS_HOLDOFF`` ns
+  between the two captures, that is
+  ``(time_o(c) - time_o(c_last)) mod 2^64 < PPS_HOLDOFF x 2^16``.
+* Window: the servo is locked in cycle ``c`` and ``|e| > PPS_WINDOW x 2^16``.
+  No window applies in any other state, holdover included.
+* Load: a load discarded it (section 28.4).
+
+There is no last accepted edge after a time-domain reset, so the first edge
+is not held off. An accepted edge restarts the holdoff and the missing-pulse timer, updates the
+last capture (``CAPTURE``, the compensated capture after any overtaking step)
+and, in 1PPS mode, gives the servo the sample ``e``. A rejected edge changes
+none of these.
+
+28.6 Edge spacing
+-----------------
+
+The 32-cycle part of the holdoff makes accepted edges at least 32 cycles
+apart whatever ``PPS_HOLDOFF`` is, so 1PPS samples never reach a busy servo.
+The reset value of ``PPS_HOLDOFF`` is half a second.
+
+28.7 Missing pulses
+-------------------
+
+The missing-pulse timer measures the time bus since a reference point: the
+capture of the last accepted edge, the last missing pulse, or cycle 0, at which
+the time bus is 0. In the first cycle ``n`` in which
+``(time_o(n) - reference) mod 2^64 > PPS_TIMEOUT x 2^16``, a missing pulse is
+counted in ``PPS_MISSING`` and cycle ``n`` becomes the reference, so a silent
+input counts one missing pulse per timeout. Missing pulses are counted in
+every servo mode, and they put the servo into holdover only in 1PPS mode. An
+accepted edge captured in the cycle of a missing pulse wins, and no missing
+pulse is counted.
+
+29 1PPS output
+==============
+
+With ``u(n)`` the time of day of ``tod_o`` in cycle ``n`` plus ``PPS_OUT_LEAD``
+nanoseconds (carrying into the seconds), a boundary is a cycle ``n`` in which
+the seconds of ``u(n)`` differ from those of ``u(n-1)``. The output rule is::
+
+   pps_o(n) = enable(n) and nanoseconds(u(n)) < PPS_OUT_WIDTH
+
+``PPS_OUT_LEAD``, ``PPS_OUT_WIDTH`` and the enable are those in use in cycle
+``n-1``. ``enable(n)`` takes the ``PPS_OUT_EN`` in use at a boundary and holds
+its value between boundaries. It is 0 after a time-domain reset, in which
+``tod_o`` and therefore ``u`` start at 0. Enabling or disabling the output
+therefore never cuts a pulse. A width of 10\ :sup:`9` ns or more keeps the
+output high while it is enabled.
+
+``pps_o`` is aligned with ``tod_o``, so its rising edge is late by less than
+one period against the boundary of the time of day, minus the lead. A step or
+a load can shorten, lengthen, skip or add a pulse, exactly as the rule gives
+for the new ``tod_o``. For example, a step back by 0.1 s just after a pulse
+has started lengthens it by 0.1 s, and a step forward across a boundary starts
+a pulse in the cycle the step shows.
+
+30 Clock crossing
+=================
+
+30.1 State mirrors
+------------------
+
+The register file sends the configuration, the ``APPLY`` bit, the current
+command with its number and the counter clear number through one state mirror,
+and the time domain returns its status through another. A mirror's sender
+copies the current value into a bundle register, raises a request and loads
+the next value once the receiver has taken the bundle. A value lands in the
+receiver's copy at most 8 cycles of the sending clock and 12 cycles of the
+receiving clock after it was written, so a register write reaches the time
+domain within 8 ``pclk_i`` and 12 ``clk_i`` cycles, and a status value reaches
+the register file within 8 ``clk_i`` and 12 ``pclk_i`` cycles. Every mirrored
+field is a state (configuration, command number, clear number, status value),
+so a copy that repeats or skips a value loses nothing.
+
+Either reset resets both ends of a mirror, and the receiver's copy is invalid
+from the reset until its first new copy. A reset of the receiver's own domain
+makes the copy invalid at once. A reset of the sender's domain makes it
+invalid at the third or fourth edge of the receiver's clock after the reset
+asserts, and until then the receiver keeps its last copy.
+
+The time domain holds the configuration in use. It replaces it with the
+configuration of a valid copy whose ``APPLY`` bit is set, in the cycle after
+the copy lands. A copy with ``APPLY`` clear leaves it as it is. Commands and
+the counter clear number are taken from every valid copy, whatever ``APPLY``
+is. When one copy brings both a new configuration and a new command, the
+configuration is in use before the command executes.
+
+The time domain reports itself configured while it holds a valid copy.
+
+30.2 Mirror stall
+-----------------
+
+The register file counts ``pclk_i`` cycles since the last status copy or since
+``prst_ni`` rose. ``STALLED`` is high while the count is greater than
+``STALL_TIMEOUT``. A stopped ``clk_i`` or a time domain held in reset
+therefore shows as stalled, while the APB port goes on reading the last copy.
+
+31 Registers
+============
+
+31.1 Access
+-----------
+
+The APB4 port has no wait states. ``apb_pready_o`` is low during reset and
+high from the first clock edge after ``prst_ni`` rises. A write takes effect at
+the clock edge that ends its access phase. Read data is taken at the edge
+that ends the setup phase and is valid in the access phase.
+``apb_paddr_i[1:0]`` is ignored.
+
+``apb_pslverr_o`` is set in the access phase of an access to an address that
+is not in the map (read data 0, write ignored), of a write to a read-only
+register (no effect) and of a command write that is refused (section 31.3).
+``apb_pstrb_i`` selects the bytes written to a read-write register. A write to
+``CMD``, ``COUNTER_CLEAR`` or ``INT_STATUS`` acts on the whole word whatever
+the strobes. Reserved bits read as zero and ignore writes. ``apb_pprot_i`` is
+ignored.
+
+31.2 Map
+--------
+
+The registers are listed below. Offsets are byte addresses, and the values of
+configuration registers are those of the configuration sent to the time
+domain, which puts them in use only with ``APPLY`` set.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 20 7 13 50
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x000
+     - ``ID``
+     - RO
+     - 0x544F_0001
+     - [31:16] block identifier 0x544F, [15:8] major version 0, [7:0] minor
+       version 1
+   * - 0x004
+     - ``CTRL``
+     - RW
+     - 0
+     - [0] ``APPLY``, [5:4] ``SERVO_MODE`` (0 off, 1 1PPS, 2 software, 3 off),
+       [9:8] ``STEP_MODE`` (0 always, 1 while unlocked, 2 and 3 never),
+       [12] ``PPS_OUT_EN``
+   * - 0x008
+     - ``PERIOD_FRAC_LO``
+     - RW
+     - 0x28F5_C28F
+     - [31:0] period fraction bits 31:0
+   * - 0x00C
+     - ``PERIOD_FRAC_HI``
+     - RW
+     - 0x0000_8F5C
+     - [15:0] period fraction bits 47:32
+   * - 0x010
+     - ``PERIOD_NS``
+     - RW
+     - 2
+     - [19:0] period nanoseconds
+   * - 0x014, 0x018
+     - ``FREQ_ADJ_LO``, ``FREQ_ADJ_HI``
+     - RW
+     - 0
+     - Manual frequency adjustment, signed 64 bits in 2\ :sup:`-48` ns per
+       cycle, low and high word
+   * - 0x01C, 0x020
+     - ``FREQ_LIMIT_LO``, ``FREQ_LIMIT_HI``
+     - RW
+     - 0
+     - Frequency limit, unsigned 63 bits in 2\ :sup:`-48` ns per cycle, low
+       word and [30:0] of the high word
+   * - 0x024
+     - ``KP``
+     - RW
+     - 0
+     - Proportional gain: [15:0] mantissa, [21:16] shift, signed
+   * - 0x028
+     - ``KI``
+     - RW
+     - 0
+     - Integral gain, as ``KP``
+   * - 0x02C, 0x030
+     - ``STEP_THRESHOLD_LO``, ``_HI``
+     - RW
+     - 0
+     - Step threshold, unsigned 47 bits in 2\ :sup:`-16` ns, low word and
+       [14:0] of the high word
+   * - 0x034
+     - ``LOCK_THRESHOLD``
+     - RW
+     - 0
+     - [31:0] lock threshold in 2\ :sup:`-16` ns
+   * - 0x038
+     - ``UNLOCK_THRESHOLD``
+     - RW
+     - 0
+     - [31:0] unlock threshold in 2\ :sup:`-16` ns
+   * - 0x03C
+     - ``LOCK_COUNT``
+     - RW
+     - 0
+     - [7:0] samples below the lock threshold needed to lock
+   * - 0x040
+     - ``PPS_FILTER``
+     - RW
+     - 4
+     - [7:0] filter width ``F`` in cycles
+   * - 0x044
+     - ``PPS_COMP``
+     - RW
+     - 0
+     - [31:0] capture compensation, signed, 2\ :sup:`-16` ns
+   * - 0x048
+     - ``PPS_WINDOW``
+     - RW
+     - 0
+     - [29:0] window while locked, ns
+   * - 0x04C
+     - ``PPS_HOLDOFF``
+     - RW
+     - 500,000,000
+     - [31:0] holdoff after an accepted edge, ns of the time bus
+   * - 0x050
+     - ``PPS_TIMEOUT``
+     - RW
+     - 1,500,000,000
+     - [31:0] missing-pulse timeout, ns of the time bus
+   * - 0x054
+     - ``PPS_OUT_LEAD``
+     - RW
+     - 0
+     - [29:0] output lead, ns
+   * - 0x058
+     - ``PPS_OUT_WIDTH``
+     - RW
+     - 100,000,000
+     - [29:0] output pulse width, ns
+   * - 0x05C
+     - ``STALL_TIMEOUT``
+     - RW
+     - 256
+     - [15:0] mirror stall timeout in ``pclk_i`` cycles
+   * - 0x060 to 0x06C
+     - ``CMD_ARG0`` to ``CMD_ARG3``
+     - RW
+     - 0
+     - Command operands (section 31.3)
+   * - 0x070
+     - ``CMD``
+     - W
+     - 0
+     - [2:0] command code, reads 0
+   * - 0x074
+     - ``CMD_STATUS``
+     - RO
+     - 0
+     - [7:0] ``SEQ``, [15:8] ``EXECUTED`` of the status copy, [16] ``BUSY``,
+       [17] ``DROPPED``
+   * - 0x080
+     - ``STATUS``
+     - RO
+     - levels
+     - Status levels (section 31.4)
+   * - 0x084
+     - ``INT_ENABLE``
+     - RW
+     - 0
+     - [9:0] interrupt enables, bits as ``INT_STATUS``
+   * - 0x088
+     - ``INT_STATUS``
+     - RW1C
+     - 0
+     - [9:0] sticky events (section 31.4)
+   * - 0x08C
+     - ``COUNTER_CLEAR``
+     - W
+     - 0
+     - [0] clear the time-domain counters, [1] clear the command counters,
+       write 1, reads 0
+   * - 0x090 to 0x0A4
+     - ``PPS_ACCEPTED``, ``PPS_REJECTED``, ``PPS_GLITCHED``, ``PPS_MISSING``,
+       ``SERVO_STEPS``, ``FREQ_CLAMPS``
+     - RO
+     - 0
+     - Time-domain counters at 0x090, 0x094, 0x098, 0x09C, 0x0A0, 0x0A4
+   * - 0x0A8, 0x0AC
+     - ``CMD_DROPPED``, ``CMD_ERRORS``
+     - RO
+     - 0
+     - Command counters
+   * - 0x0C0 to 0x0D4
+     - ``TOD_FRAC``, ``TOD_NS``, ``TOD_SEC_LO``, ``TOD_SEC_HI``, ``TIME_LO``,
+       ``TIME_HI``
+     - RO
+     - 0
+     - Time of day and time bus of one cycle (section 31.6)
+   * - 0x0E0 to 0x0EC
+     - ``CAPTURE_FRAC``, ``CAPTURE_NS``, ``CAPTURE_SEC_LO``,
+       ``CAPTURE_SEC_HI``
+     - RO
+     - 0
+     - Last accepted 1PPS capture, compensated (section 28.5)
+   * - 0x0F0, 0x0F4
+     - ``SAMPLE_LO``, ``SAMPLE_HI``
+     - RO
+     - 0
+     - Last servo sample, signed 48 bits, the high word sign-extended
+   * - 0x0F8, 0x0FC
+     - ``ADJ_LO``, ``ADJ_HI``
+     - RO
+     - 0
+     - Adjustment in use, signed 64 bits
+   * - 0x100, 0x104
+     - ``INTEG_LO``, ``INTEG_HI``
+     - RO
+     - 0
+     - Servo integrator, signed 64 bits
+   * - 0x204 to 0x258
+     - configuration in use
+     - RO
+     - 0
+     - Configuration in use, at 0x200 plus the offset of each register from
+       ``CTRL`` to ``PPS_OUT_WIDTH`` (section 31.7)
+
+In the time formats of the table, a ``_FRAC`` register holds the 16-bit
+fraction in [15:0], a ``_NS`` register the nanoseconds in [29:0], a
+``_SEC_LO`` register seconds bits 31:0 and a ``_SEC_HI`` register seconds bits
+47:32 in [15:0].
+
+31.3 Command registers
+----------------------
+
+The operands of each command are listed below. A command write is accepted
+only if ``BUSY`` is low (section 26.1), the code is 1 to 5 and the operands
+are in range. Otherwise it gets ``PSLVERR``, counts in ``CMD_ERRORS``, raises
+the ``CMD_ERROR`` event and changes nothing else. An accepted write takes a
+copy of ``CMD_ARG0`` to ``CMD_ARG3`` with the code, so the operand registers can
+be rewritten at once.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 12 80
+
+   * - Code
+     - Command
+     - Operands
+   * - 1
+     - step
+     - offset ``o``, signed 48 bits, ``{CMD_ARG1[15:0], CMD_ARG0}``, with
+       ``|o|`` at most 65,535,999,999,999
+   * - 2
+     - load
+     - fraction ``CMD_ARG0[15:0]``, nanoseconds ``CMD_ARG1[29:0]`` below
+       10\ :sup:`9`, seconds ``{CMD_ARG3[15:0], CMD_ARG2}``
+   * - 3
+     - slew
+     - delta ``D``, signed 64 bits, ``{CMD_ARG1, CMD_ARG0}``, and count ``N``
+       in ``CMD_ARG2``
+   * - 4
+     - cancel slew
+     - none
+   * - 5
+     - sample
+     - phase sample ``e``, signed 48 bits, ``{CMD_ARG1[15:0], CMD_ARG0}``
+
+Operand bits that the table does not name are ignored.
+
+31.4 Status and interrupt
+-------------------------
+
+The status levels are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 18 72
+
+   * - Bit
+     - Name
+     - High while
+   * - 0
+     - ``IN_RESET``
+     - ``rst_ni`` is low, seen through a reset synchronizer on ``pclk_i``
+       (set at once, cleared two ``pclk_i`` edges after ``rst_ni`` rises),
+       whatever ``prst_ni`` does
+   * - 1
+     - ``MIRROR_VALID``
+     - the register file holds a valid status copy
+   * - 2
+     - ``STALLED``
+     - the status mirror is stalled (section 30.2)
+   * - 3
+     - ``CONFIGURED``
+     - the time domain holds a valid configuration copy, as of the status copy
+   * - 4
+     - ``TIME_SET``
+     - the time of day has been loaded or stepped since the time-domain
+       reset, as of the status copy
+   * - 5
+     - ``BUSY``
+     - a command write would be refused as busy (section 26.1)
+   * - 6
+     - ``DROPPED``
+     - the last command was dropped by a time-domain reset
+   * - 10:8
+     - ``SERVO_STATE``
+     - servo state code of section 27.4, as of the status copy
+
+The levels taken from the status copy, the time-domain counters and the
+registers of sections 31.6 and 31.7 read 0 while ``MIRROR_VALID`` is low.
+
+The bits of ``INT_STATUS`` are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 20 70
+
+   * - Bit
+     - Name
+     - Set when
+   * - 0 to 5
+     - counter events
+     - the counter at 0x090 + 4 x bit changes, by the rule below
+   * - 6
+     - ``STATE``
+     - a status copy that follows a valid copy brings another servo state
+   * - 7
+     - ``DROPPED``
+     - a command is dropped
+   * - 8
+     - ``CMD_ERROR``
+     - a command write is refused
+   * - 9
+     - ``STALL``
+     - ``STALLED`` rises
+
+A counter bit is set by a status copy that follows a valid copy when the
+counter's value differs from that of the copy before and both copies carry the
+same count of clears, or when the count of clears differs and the new value is
+not zero. A clear therefore raises no event by itself. A write of 1 clears a
+bit, and a set in the same cycle wins. ``irq_o`` is high when any bit is set in
+both ``INT_STATUS`` and ``INT_ENABLE``. It comes from a flop, one ``pclk_i``
+cycle after the registers.
+
+31.5 Counters
+-------------
+
+Counters are 32 bits wide and saturate at 0xFFFF_FFFF. The time-domain
+counters count the events of sections 27 and 28. A write of 1 to
+``COUNTER_CLEAR`` bit 0 adds one, modulo 256, to the counter clear number,
+which travels in the configuration mirror. The time domain clears its counters
+when a valid copy brings a number that differs from the one it last took, and
+counts the clears it performs, modulo 256, for the event rule. The first valid
+copy after any reset takes the number without clearing. A time-domain reset
+clears the counters. An event in the cycle of a clear is lost.
+
+``CMD_DROPPED`` and ``CMD_ERRORS`` are counted in the register file. A write of
+1 to ``COUNTER_CLEAR`` bit 1 clears them at once, and a register reset clears
+them.
+
+31.6 Coherent reads
+-------------------
+
+A read of the first register of a group returns its word of the current status
+copy and loads the other words of the group from the same copy into a holding
+register, which the other registers of the group return. The groups are listed
+below, first register first.
+
+* ``TOD_FRAC``, ``TOD_NS``, ``TOD_SEC_LO``, ``TOD_SEC_HI``, ``TIME_LO``,
+  ``TIME_HI``: ``tod_o`` and ``time_o`` of one cycle.
+* ``CAPTURE_FRAC``, ``CAPTURE_NS``, ``CAPTURE_SEC_LO``, ``CAPTURE_SEC_HI``.
+* ``SAMPLE_LO``, ``SAMPLE_HI``.
+* ``ADJ_LO``, ``ADJ_HI``.
+* ``INTEG_LO``, ``INTEG_HI``.
+
+The holding registers return to 0 with ``prst_ni`` and keep their values across
+a time-domain reset. The time of day and time bus pair is a copy of
+``tod_o`` and ``time_o`` in one cycle, so software relates the two times
+through it.
+
+31.7 Configuration in use
+-------------------------
+
+The registers at 0x204 to 0x258 return the configuration in use, as of the
+status copy, in the layout of the configuration registers. ``CTRL`` in use
+shows ``SERVO_MODE``, ``STEP_MODE`` and ``PPS_OUT_EN``, with bit 0 reading 0.
+After a register reset, software copies these values into the configuration
+registers and sets ``APPLY``, so the time domain goes on with the same
+configuration. The words of a 64-bit field are not captured together, so they
+are read while the configuration in use does not change.
+
+32 Requests that meet
+=====================
+
+The outcome of requests that meet on one register or resource is listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 44 56
+
+   * - Requests
+     - Outcome
+   * - Step command and servo step in one cycle
+     - The command's step in that cycle, the servo's in the next, both act
+   * - Load and servo step in one cycle
+     - The load in that cycle, the servo's step in the next, on the loaded
+       time
+   * - Load during a slew
+     - The slew is cancelled
+   * - Slew during a slew
+     - The new slew replaces the old one
+   * - Step during a slew
+     - Both act, the slew runs on
+   * - Step or load after a 1PPS capture, before its sample
+     - A step is added to the capture, a load discards it (section 28.4)
+   * - Step or load across a 1PPS output pulse
+     - The pulse follows the output rule on the new ``tod_o`` (section 29)
+   * - New configuration and new command in one copy
+     - The configuration is in use first
+   * - Sample command while the servo is busy
+     - The command waits until the busy time ends
+   * - Step or load command and a sample in the busy time
+     - The command acts on the state after the sample's change
+   * - 1PPS edge within 32 cycles or the holdoff of an accepted edge
+     - Rejected
+   * - Accepted edge and missing pulse in one cycle
+     - The edge is taken, no missing pulse is counted
+   * - Mode change while a sample is in the busy time
+     - The sample completes under its configuration, then the mode changes
+   * - Command write while ``BUSY``
+     - ``PSLVERR``, refused
+   * - Command write and ``rst_ni`` falling
+     - Refused if ``IN_RESET`` is already high in the access phase. Otherwise
+       accepted, then dropped
+   * - Configuration write with ``APPLY`` clear
+     - Stored, not in use until ``APPLY`` is set
+   * - Counter clear reaching the time domain in the cycle of an event
+     - The counter is 0 afterwards and the event is lost
+   * - Read of the first word of a group while a status copy lands
+     - The older or the newer copy, the order is free, and the rest of the
+       group comes from the same copy
+   * - Status copy landing in the access phase of a read
+     - The read returns the copy before the landing
+   * - Write while the time domain is in reset
+     - A configuration register takes the write, and the time domain gets it
+       with its first copy after the reset. A command write is refused
+   * - Access while ``prst_ni`` is low
+     - Not accepted, ``apb_pready_o`` is low
+   * - Event bit set and write of 1 to it in the same cycle
+     - The bit is set afterwards
+   * - Two ``COUNTER_CLEAR`` writes within one round trip
+     - One or two clears, at least one, in the time domain
+
+33 Limits
+=========
+
+Both 1PPS paths resolve time to one ``clk_i`` period, because the block has no
+fine delay or phase measurement. The block gives its time in its own clock
+domain only. A consumer in another clock, such as the receive channel of the
+PCS timestamp unit on a recovered clock, needs its own time bus, and moving
+time across clocks to below a nanosecond needs a phase detector finer than a
+synchronizer, which the block does not have. The block has no event capture
+beyond the 1PPS input.

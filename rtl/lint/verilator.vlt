@@ -10,6 +10,7 @@ lint_off -rule SYNCASYNCNET -file "*" -match "*rst_ni*"
 // Package constants also serve the testbench and the register header.
 lint_off -rule UNUSEDPARAM -file "*kt_pkg.sv"
 lint_off -rule UNUSEDPARAM -file "*kt_pts_pkg.sv"
+lint_off -rule UNUSEDPARAM -file "*kt_tod_pkg.sv"
 
 // The mirror's assertions are disabled by the local reset of each end, which
 // also clears that end's flops asynchronously.
