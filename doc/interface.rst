@@ -2162,7 +2162,9 @@ may step, and which ends holdover.
 
 With the servo off, the adjustment in use is ``clamp(FREQ_ADJ, -L, L)``, so a
 manual adjustment needs ``FREQ_LIMIT`` too. Otherwise it is the servo's
-adjustment ``A``. A change of the servo mode in use has the effect below, in
+adjustment ``A``. The adjustment in use follows a new configuration one cycle
+after that configuration is in use, so ``A(m)`` is formed from the
+configuration in use in cycle ``m-1``, while ``P(m)`` is that of cycle ``m``. A change of the servo mode in use has the effect below, in
 the cycle after the new configuration is in use.
 
 * To off: state off, integrator 0, adjustment the manual one.
@@ -2233,8 +2235,9 @@ A step that first shows in ``tod_o`` in one of the cycles ``c+1`` to ``c+6`` is
 added to the compensated capture, with the same borrow and carry rule, before
 the phase error is taken, because the capture would otherwise be measured
 against a time that no longer holds. A load that first shows in those cycles
-discards the capture, which then counts as rejected. The servo takes the
-sample of an accepted edge in the cycle that follows.
+discards the capture, which then counts as rejected. The edge is decided in
+cycle ``d = c + 7``, and the servo takes the sample of an accepted edge in
+that cycle.
 
 28.5 Acceptance
 ---------------
@@ -2246,7 +2249,7 @@ holds; otherwise it is accepted and counted in ``PPS_ACCEPTED``:
   accepted edge, or the time bus has advanced by less than ``PPS_HOLDOFF`` ns
   between the two captures, that is
   ``(time_o(c) - time_o(c_last)) mod 2^64 < PPS_HOLDOFF x 2^16``.
-* Window: the servo is locked in cycle ``c`` and ``|e| > PPS_WINDOW x 2^16``.
+* Window: the servo is locked in cycle ``d`` and ``|e| > PPS_WINDOW x 2^16``.
   No window applies in any other state, holdover included.
 * Load: a load discarded it (section 28.4).
 
@@ -2266,15 +2269,15 @@ The reset value of ``PPS_HOLDOFF`` is half a second.
 28.7 Missing pulses
 -------------------
 
-The missing-pulse timer measures the time bus since a reference point: the
-capture of the last accepted edge, the last missing pulse, or cycle 0, at which
-the time bus is 0. In the first cycle ``n`` in which
+The missing-pulse timer measures the time bus from a reference, which is
+``time_o`` in the capture cycle of the last accepted edge, set in its decision
+cycle, or ``time_o`` in the cycle of the last missing pulse, or 0 after a
+time-domain reset. In the first cycle ``n`` in which
 ``(time_o(n) - reference) mod 2^64 > PPS_TIMEOUT x 2^16``, a missing pulse is
-counted in ``PPS_MISSING`` and cycle ``n`` becomes the reference, so a silent
-input counts one missing pulse per timeout. Missing pulses are counted in
-every servo mode, and they put the servo into holdover only in 1PPS mode. An
-accepted edge captured in the cycle of a missing pulse wins, and no missing
-pulse is counted.
+counted in ``PPS_MISSING`` and ``time_o(n)`` becomes the reference, so a silent
+input counts one missing pulse per timeout. A missing pulse counted between an
+edge's capture and its decision stands. Missing pulses are counted in every
+servo mode, and they put the servo into holdover only in 1PPS mode.
 
 29 1PPS output
 ==============
@@ -2769,8 +2772,8 @@ The outcome of requests that meet on one register or resource is listed below.
      - The command acts on the state after the sample's change
    * - 1PPS edge within 32 cycles or the holdoff of an accepted edge
      - Rejected
-   * - Accepted edge and missing pulse in one cycle
-     - The edge is taken, no missing pulse is counted
+   * - Missing pulse between an edge's capture and its decision
+     - Both count, the missing pulse first
    * - Mode change while a sample is in the busy time
      - The sample completes under its configuration, then the mode changes
    * - Command write while ``BUSY``
