@@ -96,6 +96,10 @@ PTS_TESTS     := $(call list_tests,$(PTS_TEST_LIST))
 PTS_VLT_DIR   := $(BUILD)/verilator-pts
 PTS_VLT_BIN   := $(PTS_VLT_DIR)/$(PTS_TB_TOP)
 
+# PCS timestamp unit reset from X
+PTS_RESET_X_TOP  := tb_pts_reset_x
+PTS_RESET_X_LIST := dv/gate/tb_pts_reset_x.f
+
 PREFLIGHT    := tools test-list unit-list pts-test-list
 RUNS         := model $(UNITS:%=unit-%) $(TESTS:%=sim-%) reset-x $(TESTS:%=verilator-%) \
                 pts-model $(PTS_TESTS:%=sim-pts-%) $(PTS_TESTS:%=verilator-pts-%) \
@@ -241,6 +245,12 @@ $(PTS_VLT_BIN):
 # Reset from X, in the simulator with every register left at X
 $(STATUS)/reset-x:
 	@$(call run_sim,reset-x,$(call sim_run_x,$(RESET_X_LIST),$(RESET_X_TOP),$(UNIT_SEED)))
+
+# The PCS timestamp unit from X, its three resets released in all six orders
+RUNS += pts-reset-x
+
+$(STATUS)/pts-reset-x:
+	@$(call run_sim,pts-reset-x,$(call sim_run_x,$(PTS_RESET_X_LIST),$(PTS_RESET_X_TOP),$(UNIT_SEED)))
 
 # Top-level tests, in Verilator from one build; registers start from random
 # values drawn from the test's seed
