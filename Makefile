@@ -297,20 +297,31 @@ synth-pts:
 # The netlist of make synth runs the reset test and every top-level test but
 # the upset tests, which reach into the RTL hierarchy and are compiled out
 # under KT_GATE_LEVEL. The pcap check then reads the gate-level captures, and
-# each run is judged as in make test.
+# each run is judged as in make test. The netlist of make synth-pts runs its
+# own reset test and every test of its list.
 GATE_DIR        := $(BUILD)/gatesim
 GATE_TB_LIST    := dv/gate/tb_top.f
 GATE_RESET_LIST := dv/gate/tb_reset_x_gate.f
 GATE_TESTS      := $(filter-out fault_%,$(TESTS))
-GATE_RUNS       := gate-reset-x $(GATE_TESTS:%=gate-%) $(if $(wildcard $(PCAP_CHECK)),gate-pcaps)
+
+# PCS timestamp unit
+PTS_NETLIST         := $(PTS_SYNTH_DIR)/$(PTS_TOP).v
+PTS_GATE_TB_LIST    := dv/gate/pts_tb_top.f
+PTS_GATE_RESET_LIST := dv/gate/tb_pts_reset_x_gate.f
+PTS_GATE_TESTS      := $(PTS_TESTS)
+
+GATE_RUNS       := gate-reset-x $(GATE_TESTS:%=gate-%)                             \
+                   gate-pts-reset-x $(PTS_GATE_TESTS:%=gate-pts-%)                 \
+                   $(if $(wildcard $(PCAP_CHECK)),gate-pcaps)
 GATE_MAKE       := $(MAKE) --no-print-directory STATUS=$(GATE_DIR)/status \
                      LOGS=$(GATE_DIR)/logs OUT=$(abspath $(GATE_DIR))/out
 
-gatesim: synth
-	@for file in $(NETLIST) $(CELL_MODELS); do                                             \
+gatesim: synth synth-pts
+	@for file in $(NETLIST) $(PTS_NETLIST) $(CELL_MODELS); do                              \
 	  test -f $$file || { echo "gatesim: $$file is missing"; exit 1; };                    \
 	done
 	@test -n "$(GATE_TESTS)" || { echo "gatesim: no test in $(TEST_LIST)"; exit 1; }
+	@test -n "$(PTS_GATE_TESTS)" || { echo "gatesim: no test in $(PTS_TEST_LIST)"; exit 1; }
 	@rm -rf $(GATE_DIR)
 	@mkdir -p $(GATE_DIR)/status $(GATE_DIR)/logs $(GATE_DIR)/out
 	@$(GATE_MAKE) -k -j$(JOBS) $(addprefix $(GATE_DIR)/status/,$(filter-out gate-pcaps,$(GATE_RUNS))) || true
@@ -320,6 +331,15 @@ gatesim: synth
 # Reset from X on the netlist
 $(STATUS)/gate-reset-x:
 	@$(call run_sim,gate-reset-x,$(call sim_gate_run,$(GATE_RESET_LIST),$(RESET_X_TOP),$(UNIT_SEED),,$(NETLIST),$(CELL_MODELS)))
+
+# The PCS timestamp unit's reset test and top-level tests on its netlist. The
+# pattern's shorter stem takes these runs from the Kamet-TC rule below.
+$(STATUS)/gate-pts-reset-x:
+	@$(call run_sim,gate-pts-reset-x,$(call sim_gate_run,$(PTS_GATE_RESET_LIST),$(PTS_RESET_X_TOP),$(UNIT_SEED),,$(PTS_NETLIST),$(CELL_MODELS)))
+
+$(STATUS)/gate-pts-%:
+	@mkdir -p $(OUT)/gate-pts/$*
+	@$(call run_sim,gate-pts-$*,$(call sim_gate_run,$(PTS_GATE_TB_LIST),$(PTS_TB_TOP),$(call test_seed,$*),$(call test_args,$*,gate-pts),$(PTS_NETLIST),$(CELL_MODELS)))
 
 # Top-level tests on the netlist
 $(STATUS)/gate-%:
