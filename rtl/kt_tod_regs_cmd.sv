@@ -1,0 +1,214 @@
+// ============================================================================
+// kt_tod_regs_cmd.sv : time-of-day command handshake on the register clock
+// ============================================================================
+module kt_tod_regs_cmd
+  import kt_tod_pkg::*;
+(
+  input  logic                           clk_i,
+  input  logic                           rst_ni,
+  input  kt_tod_cmd_e                    code_i,
+  input  logic        [KT_TOD_ARG_W-1:0] operands_i,
+  output logic                           refuse_o,
+  input  logic                           write_i,
+  input  logic                           refused_i,
+  input  logic                           clear_i,
+  input  logic                           time_out_of_reset_i,
+  input  logic                           status_valid_i,
+  input  logic                           status_update_i,
+  input  logic                           configured_i,
+  input  logic        [KT_TOD_SEQ_W-1:0] executed_i,
+  output kt_tod_cmd_t                    cmd_o,
+  output logic                           busy_o,
+  output logic                           dropped_o,
+  output logic                           drop_o,
+  output logic        [KT_TOD_CNT_W-1:0] dropped_count_o,
+  output logic        [KT_TOD_CNT_W-1:0] error_count_o
+);
+
+  `include "kt_assert.svh"
+
+  // ==========================================================================
+  // Constants
+  // ==========================================================================
+  // verilog_format: off
+  localparam int unsigned LOAD_NS_LSB = 32;   // CMD_ARG1
+  localparam logic [KT_TOD_CNT_W-1:0] COUNT_MAX = '1;
+
+  localparam logic signed [KT_TOD_ERR_W:0] OFFSET_MAX = {1'b0, KT_TOD_ERR_MAX};
+  localparam logic signed [KT_TOD_ERR_W:0] OFFSET_MIN = -OFFSET_MAX;
+  // verilog_format: on
+
+  // ==========================================================================
+  // Signals
+  // ==========================================================================
+  logic signed [  KT_TOD_ERR_W:0] step_offset;
+  logic        [ KT_TOD_NS_W-1:0] load_ns;
+  logic                           operands_ok;
+  logic                           accept;
+  logic                           error;
+  logic                           valid_before_q;
+  logic                           stale_q;
+  logic                           busy;
+  logic                           drop;
+  logic                           done;
+  kt_tod_cmd_t                    cmd_q;
+  logic                           pending_q;
+  logic                           dropped_q;
+  logic        [KT_TOD_CNT_W-1:0] dropped_count_q;
+  logic        [KT_TOD_CNT_W-1:0] error_count_q;
+
+  // ==========================================================================
+  // Operand check
+  // ==========================================================================
+  // A step stays within one second either way and a load below one second of
+  // nanoseconds. The other codes take any operands.
+  assign step_offset = (KT_TOD_ERR_W + 1)'(signed'(operands_i[KT_TOD_ERR_W-1:0]));
+  assign load_ns     = operands_i[LOAD_NS_LSB+:KT_TOD_NS_W];
+
+  always_comb begin
+    unique case (code_i)
+      KT_TOD_CMD_STEP:   operands_ok = (step_offset <= OFFSET_MAX) && (step_offset >= OFFSET_MIN);
+      KT_TOD_CMD_LOAD:   operands_ok = load_ns < KT_TOD_NS_PER_SEC;
+      KT_TOD_CMD_SLEW:   operands_ok = 1'b1;
+      KT_TOD_CMD_CANCEL: operands_ok = 1'b1;
+      KT_TOD_CMD_SAMPLE: operands_ok = 1'b1;
+      default:           operands_ok = 1'b0;
+    endcase
+  end
+
+  assign refuse_o = busy || !operands_ok;
+  assign accept   = write_i && !refused_i;
+  assign error    = write_i && refused_i;
+
+  // ==========================================================================
+  // Busy
+  // ==========================================================================
+  // A time-domain reset leaves the last status copy valid for up to four edges
+  // after IN_RESET rises, and a reset shorter than two pclk_i cycles clears
+  // IN_RESET before that copy is gone. The copy is taken as stale from
+  // IN_RESET until a new one lands, so it cannot show the time domain ready.
+  // A copy that raises the valid level is always new.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_before_q <= 1'b0;
+      stale_q        <= 1'b0;
+    end else begin
+      valid_before_q <= status_valid_i;
+      if (!time_out_of_reset_i) begin
+        stale_q <= 1'b1;
+      end else if (status_update_i) begin
+        stale_q <= 1'b0;
+      end
+    end
+  end
+
+  assign busy = pending_q
+             || !time_out_of_reset_i
+             || !status_valid_i
+             || (stale_q && valid_before_q)
+             || !configured_i
+             || (executed_i != cmd_q.seq);
+
+  // ==========================================================================
+  // Pending and dropped
+  // ==========================================================================
+  // IN_RESET wins over a copy that returns the number, because the reset
+  // undoes a command executed just before it.
+  assign drop = pending_q && !time_out_of_reset_i;
+  assign done = pending_q && status_valid_i && configured_i && (executed_i == cmd_q.seq);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cmd_q     <= '0;
+      pending_q <= 1'b0;
+      dropped_q <= 1'b0;
+    end else begin
+      if (accept) begin
+        cmd_q.seq <= cmd_q.seq + KT_TOD_SEQ_W'(1);
+        cmd_q.op  <= code_i;
+        cmd_q.arg <= operands_i;
+      end
+
+      if (accept) begin
+        pending_q <= 1'b1;
+      end else if (drop || done) begin
+        pending_q <= 1'b0;
+      end
+
+      if (accept) begin
+        dropped_q <= 1'b0;
+      end else if (drop) begin
+        dropped_q <= 1'b1;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Counters
+  // ==========================================================================
+  // A clear wins over a count in the same cycle
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      dropped_count_q <= '0;
+      error_count_q   <= '0;
+    end else if (clear_i) begin
+      dropped_count_q <= '0;
+      error_count_q   <= '0;
+    end else begin
+      if (drop && (dropped_count_q != COUNT_MAX)) begin
+        dropped_count_q <= dropped_count_q + KT_TOD_CNT_W'(1);
+      end
+      if (error && (error_count_q != COUNT_MAX)) begin
+        error_count_q <= error_count_q + KT_TOD_CNT_W'(1);
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Outputs
+  // ==========================================================================
+  assign cmd_o           = cmd_q;
+  assign busy_o          = busy;
+  assign dropped_o       = dropped_q;
+  assign drop_o          = drop;
+  assign dropped_count_o = dropped_count_q;
+  assign error_count_o   = error_count_q;
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+  // verilog_format: off
+  // The command moves only when accepted, and SEQ by one
+  `KT_ASSERT(CmdOnAccept, $changed(cmd_q) |-> $past(accept))
+  `KT_ASSERT(SeqStep, $changed(cmd_q.seq) |-> cmd_q.seq == $past(cmd_q.seq) + KT_TOD_SEQ_W'(1))
+
+  // Nothing is accepted that was not checked free and in range a cycle before
+  `KT_ASSERT(AcceptNotBusy, accept |-> !$past(busy))
+  `KT_ASSERT(AcceptValidCode, accept |-> code_i inside {[KT_TOD_CMD_STEP:KT_TOD_CMD_SAMPLE]})
+  `KT_ASSERT(AcceptOperandsOk, accept |-> operands_ok)
+
+  // A pending command is busy, ends only by its number or a drop, and never
+  // outlives a cycle of IN_RESET
+  `KT_ASSERT(PendingBusy, pending_q |-> busy)
+  `KT_ASSERT(PendingEnds, $fell(pending_q) |-> $past(drop || done))
+  `KT_ASSERT(NoPendingInReset, !time_out_of_reset_i |=> !pending_q || $past(accept))
+  `KT_ASSERT(DroppedNotPending, dropped_q |-> !pending_q)
+
+  // Counters move by one or clear
+  `KT_ASSERT(DroppedCountStep, $changed(dropped_count_q) |->
+             dropped_count_q == '0 || dropped_count_q == $past(dropped_count_q) + KT_TOD_CNT_W'(1))
+  `KT_ASSERT(ErrorCountStep, $changed(error_count_q) |->
+             error_count_q == '0 || error_count_q == $past(error_count_q) + KT_TOD_CNT_W'(1))
+
+  `KT_ASSERT_KNOWN(ControlKnown, {write_i, clear_i, time_out_of_reset_i, status_valid_i})
+  `KT_ASSERT(WriteKnown, write_i |-> !$isunknown({refused_i, code_i, operands_i}))
+
+  `KT_COVER(Accepted, accept)
+  `KT_COVER(Refused, error)
+  `KT_COVER(Dropped, drop)
+  `KT_COVER(AcceptedThenDropped, accept ##1 drop)
+  `KT_COVER(ExecutedThenDropped, pending_q && done && drop)
+  `KT_COVER(StaleCopy, stale_q && valid_before_q && time_out_of_reset_i && status_valid_i)
+  // verilog_format: on
+
+endmodule
