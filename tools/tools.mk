@@ -77,9 +77,15 @@ EQUIV_WALL_S ?= 1800
 # The checker refuses inputs in its working folder and paths through links,
 # so the job runs in the real path of OUT_DIR with the reference, the netlist
 # and the stages of synthesis one folder below. Registers are matched freely
-# and an x of the reference must hold for any value. Only exit 0 passes, and
-# the verdict line is printed.
-# $(call equiv_run,TOP,CLOCK,LIBS,INCLUDE_DIR,SOURCES,NETLIST,STAGES,OUT_DIR)
+# and an x of the reference must hold for any value. Every clock is listed.
+# A block with several clocks needs CLOCK_GUARD off, which adds control_rule:
+# off, because eqcheck otherwise ends such a job without an answer (exit 2,
+# control-hazard). Glitches on clocks and clears and the clock crossings are
+# then not checked, and the verdict line says so. Only exit 0 passes, and the
+# verdict line is printed.
+# $(call equiv_run,TOP,CLOCKS,LIBS,INCLUDE_DIR,SOURCES,NETLIST,STAGES,OUT_DIR,CLOCK_GUARD)
+EQUIV_COMMA := ,
+equiv_list   = $(subst ' ','$(EQUIV_COMMA) ',$(patsubst %,'%',$(1)))
 equiv_run    = rm -rf $(8) && mkdir -p $(8)/in && out=$$(cd $(8) && pwd -P) &&                 \
                $(SYNTH_TOOL) ref --top $(1) $(addprefix --lib ,$(3)) -I $(4) -o $$out/in/ref.v  \
                  --findings $$out/in/findings.txt $(5) > $$out/ref.log 2>&1 &&                 \
@@ -94,7 +100,8 @@ equiv_run    = rm -rf $(8) && mkdir -p $(8)/in && out=$$(cd $(8) && pwd -P) &&  
                  echo "mode: replace";                                                         \
                  echo "golden_x: free";                                                        \
                  echo "coarse_cells: true";                                                    \
-                 echo "clock: ['$(2)']";                                                       \
+                 echo "clock: [$(call equiv_list,$(2))]";                                      \
+                 $(if $(filter off,$(9)),echo "control_rule: off";)                            \
                  echo "hints: ['in/stages']";                                                  \
                  echo "budget_wall_s: $(EQUIV_WALL_S)";                                        \
                  echo "report_json: 'report.json'";                                            \
