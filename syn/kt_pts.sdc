@@ -103,3 +103,24 @@ foreach from_clock $crossing_clocks {
     }
   }
 }
+
+# ============================================================================
+# Peer resets
+# ============================================================================
+# Both ends of every state mirror, and the channel reset levels of the
+# register file, take the reset of another domain into a kt_cdc_reset_sync
+# on their own clock. That reset is released at any point of the local
+# period, so removal at these flops is not checked. A release too close to an
+# edge can only leave the first flop metastable, while the second flop is
+# still cleared and keeps the synchronized reset low for one more edge.
+#
+# The path is still bounded to one period, as for the other crossings, so
+# that the far end sees an assertion within a period and a release within a
+# period less its recovery time. The mirror's reset behaviour counts its
+# edges from there. Both exceptions name only the endpoints, so the layout's
+# removal of the reset port cut, which names -from and -to, leaves them in
+# place.
+set peer_reset_pins [get_pins {u_*_mirror.u_*_peer_rst.u_sync.*/RESET*
+                               u_*_reset_level.u_sync.*/RESET*}]
+set_max_delay -ignore_clock_latency -to $peer_reset_pins $clk_period
+set_false_path -hold -to $peer_reset_pins
