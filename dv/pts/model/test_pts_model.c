@@ -696,6 +696,60 @@ static void test_sequences(void)
 }
 
 /* ===========================================================================
+ * Group of a point block after a stray mark
+ * ===========================================================================
+ */
+/* The tracker locks on the marks of cycles 0, 80 and 160. The start block is
+ * at slot 43 and its point block at slot 44, block 0 of group 11. A stray
+ * mark follows the point block inside its group, and a control block may
+ * follow at or after it. The group stays the four cycles from the point
+ * block, so x is 1 whenever that control block falls inside them. */
+static void test_group_after_mark(void)
+{
+  const int point = 204;
+  int mark_after;
+  int control_after;
+
+  for (mark_after = 1; mark_after <= 3; mark_after++) {
+    for (control_after = 1; control_after <= 4; control_after++) {
+      void *chan = kpm_chan_new(0);
+      int settled = 0;
+      int x = -1;
+      int delta = 0;
+      int cycle;
+
+      kpm_chan_config(chan, 1, 1, 1);
+      for (cycle = 0; cycle < point + 8; cycle++) {
+        svBitVecVal header = HDR_CTRL;
+        unsigned long long payload = 0x1E;
+        svBit mark = (cycle % 80 == 0 && cycle < point) || cycle == point + mark_after;
+        int flags, slot, lane;
+        int popped_delta, popped_x;
+
+        if (cycle == point - 1) {
+          payload = 0xD555555555555578ull;
+        } else if (cycle >= point && cycle != point + control_after) {
+          header = HDR_DATA;
+          payload = rnd64();
+        }
+        kpm_chan_step(chan, 1, &header, payload, mark, 1, 0, &flags, &slot,
+                      &lane);
+        while (kpm_chan_pop_delta(chan, &popped_delta, &popped_x)) {
+          settled++;
+          x = popped_x;
+          delta = popped_delta;
+        }
+      }
+      check(settled == 1 && x == (control_after <= 3) &&
+            delta == kpm_chan_delta(NULL, 1, 44, 0, control_after <= 3),
+            "mark %d and control block %d cycles after the point block: "
+            "%d points, x %d, delta %d", mark_after, control_after, settled, x,
+            delta);
+    }
+  }
+}
+
+/* ===========================================================================
  * Slot tracker
  * ===========================================================================
  */
@@ -878,6 +932,7 @@ int main(int argc, char **argv)
   test_transmit(1, 0, 0);
   test_transmit(0, 1, 0);
   test_sequences();
+  test_group_after_mark();
   test_tracker();
   test_arithmetic();
   test_line_error();

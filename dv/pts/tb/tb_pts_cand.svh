@@ -167,7 +167,6 @@ class tb_pts_cand;
     return 1'b0;
   endfunction
 
-  // Expected value of a stamp, for either x when the group left it open
   function longint unsigned value_of(input tb_point_t p, input bit x);
     int delta;
     delta = spec_delta(p.cfg.fec, int'(p.slot), p.flags[0], x);
@@ -207,7 +206,7 @@ class tb_pts_cand;
     end
     // an unconfigured stamp is exact to the reset configuration
     if ((p.flags & FLAG_ANY) == 0 || (p.flags & FLAG_ANY) == FLAG_UNCONF) begin
-      if (out_stamp != value_of(p, p.x) && !(p.x_either && out_stamp == value_of(p, !p.x))) begin
+      if (out_stamp != value_of(p, p.x)) begin
         why = $sformatf({"stamp %h, expected %h (fec %0b slot %0d lane %0d x %0b phase %0d ",
                          "delay %0d time %h, point block in edge %0d)"},
                         out_stamp, value_of(p, p.x), p.cfg.fec, p.slot, p.flags[0] ? 4 : 0,
@@ -269,10 +268,11 @@ class tb_pts_cand;
 
     if (tap.valid && tap.align && (tap.header == 2'b00 || tap.header == 2'b11)) bump(CNT_BADHDR);
 
-    // x of earlier point blocks whose group goes on in this cycle
+    // x of earlier point blocks whose group goes on in this cycle. A mark
+    // here moves the count but not the group.
     foreach (pend[i]) begin
       if (!pend[i].x_done) begin
-        if (tap.mark) pend[i].x_either = 1'b1;
+        if (tap.mark) pend[i].x_cut = 1'b1;
         if (ctrl) begin
           pend[i].x      = 1'b1;
           pend[i].x_done = 1'b1;
@@ -303,7 +303,7 @@ class tb_pts_cand;
       m        = count % 4;
       p.x      = 1'b0;
       p.x_done = 1'b0;
-      p.x_either = 1'b0;
+      p.x_cut  = 1'b0;
       // an earlier block of the group, or this one, being control settles x to 0
       if (ctrl || (m >= 1 && ctrl_ring[0]) || (m >= 2 && ctrl_ring[1]) ||
           (m >= 3 && ctrl_ring[2]) || m == 3 || !p.cfg.fec)

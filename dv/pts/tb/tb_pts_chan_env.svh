@@ -55,6 +55,9 @@ class tb_pts_chan_env;
   int unsigned     line_checked;
   int unsigned     line_skipped;
   int unsigned     pred_compared;
+  int unsigned     x_compared;
+  int unsigned     cut_groups;              // exact stamps with x = 1 after a mark in the group
+  longint unsigned model_points[$];         // point blocks of the C predictor, by edge
   int unsigned     windows;
   int unsigned     max_cands;
   real             worst_formula;
@@ -179,6 +182,7 @@ class tb_pts_chan_env;
       push_entry(CFG_UNCONF, ENTRY_CHRST, ck.edge_fs);
       cands[0].entry = entries.size() - 1;
       kpm_chan_reset(pred);
+      model_points.delete();
       pred_cfg_valid = 1'b0;
       in_reset       = 1'b1;
       last_stamp     = '0;
@@ -314,7 +318,9 @@ class tb_pts_chan_env;
     end
     made = kpm_chan_step(pred, cur.valid, cur.header, cur.payload, cur.mark, cur.align,
                          int'(cur.phase), flags, slot, lane);
+    if (made != 0) model_points.push_back(edge_index);
     if (cands.size() > 1) settle = 400;
+    compare_x();
     if (settle > 0) begin
       settle--;
       return;
@@ -338,6 +344,30 @@ class tb_pts_chan_env;
     end
   endfunction
 
+  // The C predictor settles x of a point once its group is complete, from
+  // the tap's sync headers alone
+  function void compare_x();
+    int              delta;
+    int              x;
+    longint unsigned e;
+    while (kpm_chan_pop_delta(pred, delta, x) != 0) begin
+      if (model_points.size() == 0) begin
+        ref_error($sformatf("%s: the model settled x of a point block it never took", name));
+        continue;
+      end
+      e = model_points.pop_front();
+      if (settle > 0) continue;
+      foreach (cands[0].pend[i]) begin
+        if (cands[0].pend[i].point_edge == e) begin
+          x_compared++;
+          if (!cands[0].pend[i].x_done || int'(cands[0].pend[i].x) != x)
+            ref_error($sformatf("%s: point block in edge %0d, x %0b (settled %0b) in the testbench, %0d in the model",
+                                name, e, cands[0].pend[i].x, cands[0].pend[i].x_done, x));
+        end
+      end
+    end
+  endfunction
+
   // ==========================================================================
   // Accuracy of a stamp that matched
   // ==========================================================================
@@ -357,11 +387,7 @@ class tb_pts_chan_env;
     end
     exact++;
     x = p.x;
-    if (p.x_either && stamp != spec_value(receive, p.time_value, p.cfg.delay,
-                                          spec_count(receive, spec_delta(p.cfg.fec, int'(p.slot),
-                                                                         p.flags[0], x),
-                                                     int'(p.phase))))
-      x = !x;
+    if (p.x_cut && x) cut_groups++;
     delta = spec_delta(p.cfg.fec, int'(p.slot), p.flags[0], x);
     count = spec_count(receive, delta, int'(p.phase));
     delay = int'(signed'(p.cfg.delay));
@@ -519,6 +545,8 @@ class tb_pts_chan_env;
              line_skipped, worst_margin);
     $display("%s: %s: %0d predictor comparisons, %0d configuration windows, at most %0d candidates",
              test_name, name, pred_compared, windows, max_cands);
+    $display("%s: %s: x compared with the model on %0d point blocks, %0d exact stamps with x = 1 after a mark inside the group",
+             test_name, name, x_compared, cut_groups);
   endfunction
 
   function int slots_covered(input bit lane4, input bit x);

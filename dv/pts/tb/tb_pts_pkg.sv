@@ -89,7 +89,7 @@ package tb_pts_pkg;
     bit        tainted;
     bit        x;
     bit        x_done;
-    bit        x_either;    // a mark inside the group, either x is taken
+    bit        x_cut;       // a mark came inside the group before x was settled
     bit [2:0]  x_next;      // next block of the group to look at
   } tb_point_t;
 

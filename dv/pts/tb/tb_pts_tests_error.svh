@@ -328,6 +328,56 @@ class tb_pts_tests_error extends tb_pts_tests;
     void'(check_unlocked(c, first + 80, first + 180, 1'b0, "after relock"));
   endtask
 
+  // A point block at block 0 of its group, a stray mark `mark_after` cycles
+  // later and the group's only control block `control_after` cycles later.
+  // The mark moves the count, not the group, so x is 1 while the control
+  // block is inside the four cycles from the point block. The tracker is
+  // locked at the point block, so the stamp is exact.
+  task mark_in_group(input int c, input int mark_after, input int control_after);
+    int              from;
+    int              group;
+    int              stray_slot;
+    bit              lane4;
+    bit              x;
+    longint unsigned point_edge;
+    longint unsigned time_value;
+    string           label;
+
+    label = $sformatf("stray mark %0d and control block %0d cycles after a point block at block 0",
+                      mark_after, control_after);
+    lane4 = urange(0, 1) != 0;
+    x     = control_after <= 3;
+    group = urange(2, 18);
+    from  = seen[c].size();
+    wait_slot(c, 4 * group - 1);
+    ch[c].raw(2'b10, ch[c].start_payload(lane4 ? 8'h33 : 8'h78));
+    ch[c].raw(2'b01, urand64());
+    for (int k = 1; k <= 3; k++) ch[c].raw((k == control_after) ? 2'b10 : 2'b01,
+                                           (k == control_after) ? 64'h1E : urand64());
+    ch[c].raw(2'b10, 64'h1E);
+    wait_cur(c);
+    wait_cur(c);
+    point_edge = cur_edge(c);
+    tb_check(ch[c].cur.line_slot == 32'(4 * group),
+             $sformatf("%s %s: point block at line slot %0d, planned %0d", ch[c].name, label,
+                       signed'(ch[c].cur.line_slot), 4 * group));
+    if (mark_after == 1) ch[c].force_mark = 1;
+    wait_cur(c);
+    time_value = ch[c].cur.time_value;
+    if (mark_after > 1) begin
+      repeat (mark_after - 2) wait_cur(c);
+      ch[c].force_mark = 1;
+    end
+    stray_slot = 4 * group + mark_after;
+    wait_edges(c, 160 - stray_slot + 120);
+    expect_flags(c, from, '{lane4 ? FLAG_LANE4 : 4'b0000}, label);
+    expect_stamp(c, from, point_edge,
+                 spec_value(c != 0, time_value, apb.delay[c],
+                            spec_count(c != 0, spec_delta(1'b1, 4 * group, lane4, x),
+                                       int'(ch[c].phase))), label);
+    want_cnt[c][CNT_MISPL] += 2;
+  endtask
+
   // Starts at slot 79, their point blocks after the marker slots of the
   // next codeword when it carries them
   task marker_starts(input int c, input int n);
@@ -385,6 +435,13 @@ class tb_pts_tests_error extends tb_pts_tests;
       // lock seen through the register file
       missing_marks(c, 12, 1'b1);
       expect_lock(c, 1'b1, "relocked");
+
+      // stray marks inside the group of an exact stamp
+      for (int k = 1; k <= 3; k++)
+        for (int j = k; j <= 4; j++) mark_in_group(c, k, j);
+      tb_check(ch[c].cut_groups >= 6,
+               $sformatf("%s: %0d exact stamps with x = 1 after a stray mark inside the group",
+                         ch[c].name, ch[c].cut_groups));
 
       marker_starts(c, 16);
       settle_status(c);
