@@ -15,7 +15,8 @@ class tb_pts_apb_env;
   bit [7:0]  clear_seq[2];
   bit        prst_up;
 
-  int unsigned accesses;
+  int unsigned     accesses;
+  longint unsigned setup_end;   // pclk edge that ended the last setup phase
 
   function new(input virtual tb_pts_clk_if c, input virtual tb_pts_apb_if b,
                input tb_pts_chan_env tx, input tb_pts_chan_env rx);
@@ -144,6 +145,7 @@ class tb_pts_apb_env;
     bus.pstrb   <= write ? strb : 4'h0;
     bus.pprot   <= 3'(urange(0, 7));
     @(posedge ck.clk);
+    setup_end    = ck.edges;
     bus.penable <= 1'b1;
     @(posedge ck.clk);
     if (bus.pready !== 1'b1)

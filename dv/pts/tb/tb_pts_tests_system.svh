@@ -1285,6 +1285,265 @@ class tb_pts_tests_system extends tb_pts_tests_error;
   endtask
 
   // ==========================================================================
+  // status_copies
+  // ==========================================================================
+  // Reads back to back around the status copy that carries one new stamp.
+  // That copy sets the STARTS event, which reaches irq_o one pclk cycle
+  // after INT_STATUS, so irq_o gives the edge at which the event was set.
+  // The specification does not say whether the event is set at the copy's
+  // landing edge or one edge later, so a read whose setup phase ends at the
+  // event edge may return either copy. Every read before it must return the
+  // copy before, every read after it the copy after, and a STAMP_LO read
+  // must hold the high word and flags of the same stamp. Consecutive stamps
+  // alternate lanes, so a holding register loaded from the other copy shows
+  // in the flags.
+  task landing_reads(input int c, input int trials);
+    bit [31:0]       value;
+    bit [31:0]       word_hi;
+    bit [31:0]       word_flags;
+    bit [31:0]       reads[$];
+    bit [31:0]       highs[$];
+    bit [31:0]       flag_words[$];
+    longint unsigned ends[$];
+    bit [63:0]       old_stamp;
+    bit [3:0]        old_flags;
+    bit [31:0]       old_count;
+    bit [11:0]       addr;
+    longint unsigned first_irq;
+    longint unsigned event_edge;
+    bit              stamp_reads;
+    bit              was_new;
+    int              event_reads[2];
+
+    quiet_both();
+    apb.write(KT_PTS_REG_INT_ENABLE, 32'(1) << (8 * c + CNT_STARTS));
+    event_reads = '{0, 0};
+    for (int t = 0; t < trials; t++) begin
+      stamp_reads = t[0];
+      addr        = chan_base(c) + (stamp_reads ? KT_PTS_OFS_STAMP_LO : KT_PTS_OFS_STARTS);
+      apb.write(KT_PTS_REG_INT_STATUS, 32'hFFFF_FFFF);
+      apb.read(chan_base(c) + KT_PTS_OFS_STARTS, old_count);
+      tb_check(old_count == ch[c].counter_expected(CNT_STARTS),
+               $sformatf("%s STARTS %0d before the landing reads, expected %0d", ch[c].name,
+                         old_count, ch[c].counter_expected(CNT_STARTS)));
+      old_stamp = ch[c].last_stamp;
+      old_flags = ch[c].last_flags;
+      wait_pclk(urange(0, 2));
+      ch[c].frame(64, t[1] ? 'h33 : 'h78, 2);
+
+      // reads until a few edges after the event
+      reads.delete();
+      highs.delete();
+      flag_words.delete();
+      ends.delete();
+      first_irq = 0;
+      while (reads.size() < 200) begin
+        apb.read(addr, value);
+        ends.push_back(apb.setup_end);
+        reads.push_back(value);
+        if (stamp_reads) begin
+          apb.read(chan_base(c) + KT_PTS_OFS_STAMP_HI, word_hi);
+          apb.read(chan_base(c) + KT_PTS_OFS_STAMP_FLAGS, word_flags);
+          highs.push_back(word_hi);
+          flag_words.push_back(word_flags);
+        end
+        if (first_irq == 0) begin
+          for (longint unsigned e = ends[0]; e <= p_ck.edges; e++) begin
+            if (irq_at.exists(e) && irq_at[e]) begin
+              first_irq = e;
+              break;
+            end
+          end
+        end else if (ends[$] > first_irq + 4) begin
+          break;
+        end
+      end
+      tb_check(first_irq != 0, $sformatf("%s: no STARTS event within %0d reads of a stamp",
+                                         ch[c].name, reads.size()));
+      if (first_irq == 0) continue;
+      quiet(c);
+
+      // irq_o is sampled at the edge after the cycle it is high in
+      event_edge = first_irq - 2;
+      was_new    = 1'b0;
+      foreach (reads[i]) begin
+        bit is_old;
+        bit is_new;
+        if (ends[i] == event_edge - 1) event_reads[0]++;
+        if (ends[i] == event_edge) event_reads[1]++;
+        if (stamp_reads) begin
+          is_old = {highs[i], reads[i]} == old_stamp && flag_words[i] == {28'd0, old_flags};
+          is_new = {highs[i], reads[i]} == ch[c].last_stamp &&
+                   flag_words[i] == {28'd0, ch[c].last_flags};
+        end else begin
+          is_old = reads[i] == old_count;
+          is_new = reads[i] == old_count + 1;
+        end
+        tb_check((is_old && ends[i] <= event_edge && !was_new) ||
+                 (is_new && ends[i] >= event_edge),
+                 $sformatf("%s %s read with its setup phase ending at pclk edge %0d: %s, the copy set its event at edge %0d",
+                           ch[c].name, stamp_reads ? "STAMP_LO" : "STARTS", ends[i],
+                           is_old ? "the copy before" : is_new ? "the copy after" :
+                           $sformatf("%h, %s", reads[i], stamp_reads ? "no whole stamp" : "no count"),
+                           event_edge));
+        was_new = was_new || is_new;
+      end
+    end
+    tb_check(event_reads[0] > 0 && event_reads[1] > 0,
+             $sformatf("%s: %0d reads with the setup phase ending one edge before the STARTS event, %0d at it",
+                       ch[c].name, event_reads[0], event_reads[1]));
+    $display("%s: %s: %0d reads with the setup phase ending one edge before the STARTS event, %0d at it",
+             test_name, ch[c].name, event_reads[0], event_reads[1]);
+    apb.write(KT_PTS_REG_INT_ENABLE, 32'd0);
+    apb.write(KT_PTS_REG_INT_STATUS, 32'hFFFF_FFFF);
+  endtask
+
+  // The channel reset is asserted by a channel edge inside the access phase
+  // of a STATUS read. IN_RESET is set at once, so a read that took its data
+  // at the end of its setup phase returns it clear.
+  task reset_in_access(input int c, input int trials);
+    bit [31:0]       status;
+    longint unsigned setup_edge;
+    longint unsigned setup_fs;
+    longint unsigned assert_fs;
+    int              hits;
+
+    quiet_both();
+    hits = 0;
+    for (int t = 0; t < trials; t++) begin
+      wait_pclk(urange(1, 4));
+      fork
+        read_status(status);
+        begin
+          @(posedge p_ck.clk);
+          @(posedge p_ck.clk);
+          setup_edge = p_ck.edges;
+          setup_fs   = p_ck.edge_fs;
+          ch[c].ck.reset_assert();
+          assert_fs = ch[c].ck.edge_fs;
+        end
+      join
+      if (setup_edge == apb.setup_end && assert_fs > setup_fs &&
+          assert_fs < setup_fs + p_ck.period_fs) begin
+        hits++;
+        tb_check(!status[8 * c + KT_PTS_ST_IN_RESET],
+                 $sformatf("%s reset asserted %0d fs into the access phase of a STATUS read: STATUS %h",
+                           ch[c].name, assert_fs - setup_fs, status));
+      end
+      read_status(status);
+      tb_check(status[8 * c + KT_PTS_ST_IN_RESET],
+               $sformatf("%s in reset: STATUS %h", ch[c].name, status));
+      wait_pclk(urange(1, 10));
+      ch[c].ck.reset_release();
+      wait_trips(c, 3);
+      check_running(c, "after a reset inside a read");
+    end
+    tb_check(hits > 0, $sformatf("%s: no reset inside the access phase of a read in %0d trials",
+                                   ch[c].name, trials));
+    $display("%s: %s: %0d of %0d resets asserted inside the access phase of a STATUS read",
+             test_name, ch[c].name, hits, trials);
+  endtask
+
+  // Both channel clocks stopped for longer than the stall count can hold.
+  // A count that wrapped would let STALLED fall, and its next rise would set
+  // the stall event again, which the sticky bit keeps even between reads.
+  task stall_saturation(input longint unsigned cycles);
+    longint unsigned p0;
+    longint unsigned cleared;
+    longint unsigned deadline;
+    bit [31:0]       status;
+    bit [31:0]       events;
+    bit              both;
+    int              reads;
+    int              low_reads;
+    int              irq_edges;
+
+    quiet_both();
+    set_pclk(64'd2_000_000);
+    wait_trips(0, 2);
+    apb.write(KT_PTS_REG_TIMEOUT, 32'h0000_FFFF);
+    apb.write(KT_PTS_REG_INT_ENABLE, 32'(1) << KT_PTS_INT_STALLED |
+                                     32'(1) << (8 + KT_PTS_INT_STALLED));
+    apb.write(KT_PTS_REG_INT_STATUS, 32'hFFFF_FFFF);
+    for (int c = 0; c < 2; c++) ch[c].ck.stop = 1'b1;
+    wait (tx_ck.stopped && rx_ck.stopped);
+    p0 = p_ck.edges;
+
+    // both stall after STALL_TIMEOUT cycles, and their events are cleared
+    deadline = p0 + 64'h1_0000 + 64'(2 * trip_pclk(0)) + 100;
+    do begin
+      wait_pclk(50);
+      read_status(status);
+      both = stalled(status, 0) && stalled(status, 1);
+    end while (!both && p_ck.edges < deadline);
+    tb_check(both, $sformatf("STATUS %h %0d pclk cycles after both channel clocks stopped", status,
+                             p_ck.edges - p0));
+    read_int_status(events);
+    tb_check(events[KT_PTS_INT_STALLED] && events[8 + KT_PTS_INT_STALLED] && apb.bus.irq === 1'b1,
+             $sformatf("INT_STATUS %h irq_o %b once both channels stalled", events, apb.bus.irq));
+    apb.write(KT_PTS_REG_INT_STATUS, 32'hFFFF_FFFF);
+    cleared = p_ck.edges;
+
+    // STALLED stays high past any wrap of the count, whatever the timeout
+    reads     = 0;
+    low_reads = 0;
+    while (p_ck.edges < p0 + cycles) begin
+      wait_pclk(urange(200, 2000));
+      if (urange(0, 9) == 0) apb.write(KT_PTS_REG_TIMEOUT, (urange(0, 1) != 0) ? 32'h0000_FFFF : $urandom);
+      read_status(status);
+      reads++;
+      if (!stalled(status, 0) || !stalled(status, 1)) low_reads++;
+    end
+    apb.write(KT_PTS_REG_TIMEOUT, 32'h0000_FFFF);
+    read_status(status);
+    read_int_status(events);
+    irq_edges = 0;
+    for (longint unsigned e = cleared + 3; e <= p_ck.edges; e++)
+      if (irq_at.exists(e) && irq_at[e]) irq_edges++;
+    tb_check(low_reads == 0 && stalled(status, 0) && stalled(status, 1),
+             $sformatf("STALLED low in %0d of %0d reads over %0d pclk cycles without a status copy",
+                       low_reads, reads + 1, p_ck.edges - p0));
+    tb_check(events[KT_PTS_INT_STALLED] == 1'b0 && events[8 + KT_PTS_INT_STALLED] == 1'b0 &&
+             irq_edges == 0,
+             $sformatf("stall events %b %b and irq_o high in %0d cycles after %0d pclk cycles without a status copy",
+                       events[14], events[6], irq_edges, p_ck.edges - p0));
+    tb_note($sformatf("both channel clocks stopped for %0d pclk cycles, %0d STATUS reads",
+                      p_ck.edges - p0, reads + 1));
+
+    // the next copy clears the stall and raises no event
+    for (int c = 0; c < 2; c++) ch[c].ck.stop = 1'b0;
+    wait (!tx_ck.stopped && !rx_ck.stopped);
+    wait_trips(0, 2);
+    wait_trips(1, 2);
+    read_status(status);
+    read_int_status(events);
+    tb_check(!stalled(status, 0) && !stalled(status, 1) && events == 0,
+             $sformatf("STATUS %h INT_STATUS %h after the channel clocks restarted", status, events));
+    apb.write(KT_PTS_REG_INT_ENABLE, 32'd0);
+    apb.write(KT_PTS_REG_TIMEOUT, 32'd256);
+    check_running(0, "after the long stall");
+    check_running(1, "after the long stall");
+  endtask
+
+  task status_copies();
+    set_clocks(pick_pclk(), real'(urange(-100, 100)));
+    start_watch();
+    start();
+    for (int c = 0; c < 2; c++)
+      retune(c, urange(0, 1) != 0, 1'b1, random_delay(), 7'(urange(0, 127)),
+             real'(urange(-100, 100)), random_marker_period());
+    landing_reads(0, 40);
+    landing_reads(1, 40);
+    set_pclk(64'(urange(6_000_000, 20_000_000)));
+    reset_in_access(0, 6);
+    reset_in_access(1, 6);
+    stall_saturation(64'd300_000);
+    for (int c = 0; c < 2; c++) traffic_on(c);
+    wait_edges(0, 2000);
+    finish();
+  endtask
+
+  // ==========================================================================
   // Test selection
   // ==========================================================================
   virtual task run(input string name);
@@ -1300,6 +1559,10 @@ class tb_pts_tests_system extends tb_pts_tests_error;
       "registers": begin
         watchdog(2000.0);
         registers();
+      end
+      "status_copies": begin
+        watchdog(3000.0);
+        status_copies();
       end
       default: super.run(name);
     endcase
