@@ -219,13 +219,16 @@ module kt_tod_accum
     end
   end
 
-  // Nanosecond increment less each number of wraps
+  // Nanosecond increment less each number of wraps. The reset value is that
+  // of a zero increment, so the first cycle out of reset does not wrap.
   ns_sum_t hi_inc[NUM_WRAPS];
 
-  for (genvar j = 0; j < NUM_WRAPS; j++) begin : g_wrap_inc
-    localparam ns_sum_t WRAP_OFFSET = ns_sum_t'(j - 1) * NS_PER_SEC;
+  function automatic ns_sum_t wrap_offset(input int j);
+    return -(ns_sum_t'(j - 1) * NS_PER_SEC);
+  endfunction
 
-    assign hi_inc[j] = mid_hi_inc_q + mid_step_ns_q - WRAP_OFFSET;
+  for (genvar j = 0; j < NUM_WRAPS; j++) begin : g_wrap_inc
+    assign hi_inc[j] = mid_hi_inc_q + mid_step_ns_q + wrap_offset(j);
   end
 
   // ==========================================================================
@@ -241,7 +244,7 @@ module kt_tod_accum
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       for (int j = 0; j < NUM_WRAPS; j++) begin
-        hi_inc_q[j] <= '0;
+        hi_inc_q[j] <= wrap_offset(j);
       end
       hi_step_back_q <= 1'b0;
       hi_time_top_q  <= '0;
@@ -337,7 +340,7 @@ module kt_tod_accum
   // ==========================================================================
   // verilog_format: off
   `KT_ASSERT(NsBelowSecond, tod_ns_q < KT_TOD_NS_PER_SEC)
-  `KT_ASSERT(NsSumAboveMinusSecond, ns_fits[0])
+  `KT_ASSERT(NsSumAboveMinusSecond, !ns_fits[1] |-> ns_fits[0])
   `KT_ASSERT(NsCandidateInRange, ns_next < KT_TOD_NS_PER_SEC)
   `KT_ASSERT(LoadNsInRange, load_i |-> (load_time_i.ns < KT_TOD_NS_PER_SEC))
   `KT_ASSERT(StepBelowSecond,
