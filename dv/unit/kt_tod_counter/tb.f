@@ -1,0 +1,7 @@
++incdir+../../../rtl
++incdir+..
+../../../rtl/kt_tod_pkg.sv
+../../../rtl/kt_tod_accum.sv
+../../../rtl/kt_tod_counter.sv
+../../../rtl/kt_tod_pps_out.sv
+tb_kt_tod_counter.sv
