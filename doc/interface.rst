@@ -1966,7 +1966,11 @@ The frequency limit in use is ``L(m) = min(FREQ_LIMIT, floor(P(m) / 4))``.
 The adjustment always lies within ``[-L, L]``, and a slew delta is clamped to
 the same quarter of the period when the slew starts, so the increment of the
 time of day stays above half the period and the time of day never runs
-backwards except by a step or a load. Because the increment is less than
+backwards except by a step or a load. The adjustment follows a new limit one
+cycle late (section 27.5), so in the first cycle after a cut of the period the
+increment can be smaller, and after a cut to below a quarter of the
+adjustment, negative. Software lowers the limit or stops the servo before it
+cuts the period by that much. Because the increment is less than
 2\ :sup:`21` ns, the nanoseconds wrap at most once per cycle.
 
 25.3 Output latency
@@ -2023,7 +2027,7 @@ where the nanoseconds and fraction are taken as one number ``x`` in
 taken from the seconds if ``x`` is negative, and 10\ :sup:`9` x 2\ :sup:`48` is
 taken from ``x`` and one added to the seconds if ``x`` reaches it. The seconds
 wrap modulo 2\ :sup:`48`. A step from the servo (section 27.2) follows the same
-rule. A step sets the time-set flag.
+rule. A step, from software or the servo, sets the time-set flag.
 
 When a step command and a servo step meet in one cycle, the command's step is
 applied in that cycle and the servo's in the next, so both act.
@@ -2181,13 +2185,38 @@ This clamp is not counted.
 27.6 Busy time
 --------------
 
-The servo takes a sample in one cycle and is busy for the 16 cycles that
-follow. By their end its step has been applied to the time of day, and its
-state, lock count, integrator, adjustment, last sample and counters have their
-new values. No sample can arrive while it is busy: 1PPS samples are at least
-32 cycles apart (section 28.6), and a sample command that is taken while the
-servo is busy waits (section 26.5). A step or load command that meets a sample
-in the busy time is applied to the state after the sample's own change.
+The servo takes a sample in cycle ``s`` and is busy in cycles ``s+1`` to
+``s+16``. The sample is computed from the servo's state, lock count,
+integrator and adjustment as they are before any change of cycle ``s``, and
+from the configuration in use in cycle ``s`` (gains, thresholds,
+``LOCK_COUNT``, step mode and ``L(s)``). Its results act in fixed cycles:
+
+* A step is executed in cycle ``s+4``, or in ``s+5`` when a step or load
+  command executes in ``s+4`` (section 26.2).
+* The state, lock count, integrator, adjustment, last sample and both servo
+  counters take their new values together in cycle ``s+17``, so ``A(s+17)`` is
+  the new adjustment.
+
+In cycles ``s+1`` to ``s+16`` the state, lock count and mode hold, and the
+integrator and adjustment hold except for the clamp to a new limit of section
+27.5. Step or load events and missing pulses of cycles ``s`` to ``s+16`` act
+in cycle ``s+17``, after the sample's own change. Then a mode change is
+judged from the mode in use before the sample to the mode in use in cycle
+``s+16``, with the ``FREQ_ADJ`` and ``L`` of that cycle, and last the integrator
+and adjustment are clamped to ``L(s+16)`` without being counted.
+
+Outside the busy time, changes that meet in one cycle act in the next cycle in
+this order: the sample, a step or load event, a missing pulse (which needs 1PPS
+mode in use and a state that is not off in its cycle), a mode change and the
+clamp to a new limit. A missing pulse counted in cycle ``n`` therefore gives
+``A(n+1)`` equal to the integrator.
+
+No sample can normally arrive while the servo is busy: 1PPS samples are at
+least 32 cycles apart (section 28.6), and a sample command that is taken while
+the servo is busy waits (section 26.5). The one exception is a 1PPS sample
+that follows a software sample within the busy time after a change to 1PPS
+mode. The servo ignores such a sample, which changes nothing in the servo and
+is still counted as accepted by the 1PPS input.
 
 28 1PPS input
 =============
@@ -2237,7 +2266,14 @@ the phase error is taken, because the capture would otherwise be measured
 against a time that no longer holds. A load that first shows in those cycles
 discards the capture, which then counts as rejected. The edge is decided in
 cycle ``d = c + 7``, and the servo takes the sample of an accepted edge in
-that cycle.
+that cycle. A step executed in cycles ``c+2`` to ``c+6`` first shows in
+``tod_o`` after ``c+6``, so it is not added to a capture that the servo then
+takes after the step. Software avoids stepping in the half second around a
+pulse. The compensation, holdoff and window are those in use in cycle ``c``.
+The filter width is used as it is in use in each cycle, and the timeout as it
+is in use in the cycle it is tested. With a small filter width several edges
+can be captured before the first is decided. Each is kept, and they are
+decided in order, each against the last edge accepted before it.
 
 28.5 Acceptance
 ---------------
@@ -2289,7 +2325,8 @@ the seconds of ``u(n)`` differ from those of ``u(n-1)``. The output rule is::
    pps_o(n) = enable(n) and nanoseconds(u(n)) < PPS_OUT_WIDTH
 
 ``PPS_OUT_LEAD``, ``PPS_OUT_WIDTH`` and the enable are those in use in cycle
-``n-1``. ``enable(n)`` takes the ``PPS_OUT_EN`` in use at a boundary and holds
+``n-1``, and the boundary compares the seconds of ``u(n)`` with those of
+``u(n-1)`` as formed in cycle ``n-1``, with the lead of cycle ``n-2``. ``enable(n)`` takes the ``PPS_OUT_EN`` in use at a boundary and holds
 its value between boundaries. It is 0 after a time-domain reset, in which
 ``tod_o`` and therefore ``u`` start at 0. Enabling or disabling the output
 therefore never cuts a pulse. A width of 10\ :sup:`9` ns or more keeps the
@@ -2332,6 +2369,12 @@ the copy lands. A copy with ``APPLY`` clear leaves it as it is. Commands and
 the counter clear number are taken from every valid copy, whatever ``APPLY``
 is. When one copy brings both a new configuration and a new command, the
 configuration is in use before the command executes.
+
+A command that a copy brings executes in the cycle after the copy lands,
+which is the first cycle in which that copy's configuration is in use. A
+value lands in the receiver no sooner than the fifth edge of the receiving
+clock after the edge that wrote it, since the request passes two synchronizer
+flops and the copy passes the output stage.
 
 The time domain reports itself configured while it holds a valid copy.
 
@@ -2776,6 +2819,9 @@ The outcome of requests that meet on one register or resource is listed below.
      - Both count, the missing pulse first
    * - Mode change while a sample is in the busy time
      - The sample completes under its configuration, then the mode changes
+       (section 27.6)
+   * - 1PPS sample while a software sample is in the busy time
+     - Ignored by the servo, counted as accepted
    * - Command write while ``BUSY``
      - ``PSLVERR``, refused
    * - Command write and ``rst_ni`` falling

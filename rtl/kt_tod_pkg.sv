@@ -59,8 +59,9 @@ package kt_tod_pkg;
   localparam int unsigned KT_TOD_SERVO_BUSY  = 16;
   localparam int unsigned KT_TOD_PPS_MIN_GAP = 32;
 
-  // A 1PPS sample reaches the servo this many cycles after its capture
-  localparam int unsigned KT_TOD_PPS_SAMPLE_DELAY = 6;
+  // A 1PPS edge is decided, and its sample taken, this many cycles after its
+  // capture
+  localparam int unsigned KT_TOD_PPS_DECIDE_DELAY = 7;
   // verilog_format: on
 
   // ==========================================================================
