@@ -2205,10 +2205,11 @@ judged from the mode in use before the sample to the mode in use in cycle
 ``s+16``, with the ``FREQ_ADJ`` and ``L`` of that cycle, and last the integrator
 and adjustment are clamped to ``L(s+16)`` without being counted.
 
-Outside the busy time, changes that meet in one cycle act in the next cycle in
-this order: the sample, a step or load event, a missing pulse (which needs 1PPS
-mode in use and a state that is not off in its cycle), a mode change and the
-clamp to a new limit. A missing pulse counted in cycle ``n`` therefore gives
+Outside the busy time, changes that meet in one cycle are taken in this order:
+a sample, which starts the busy time so that the other changes of its cycle
+wait as above, a step or load event, a missing pulse (which needs 1PPS mode in
+use and a state that is not off in its cycle), a mode change and the clamp to
+a new limit. Without a sample they act in the next cycle. A missing pulse counted in cycle ``n`` therefore gives
 ``A(n+1)`` equal to the integrator.
 
 No sample can normally arrive while the servo is busy: 1PPS samples are at
