@@ -139,7 +139,7 @@ class tb_pts_chan_env;
     e.kind       = kind;
     e.avail_fs   = avail_fs;
     e.edges_seen = 0;
-    e.bound_ch   = (kind == ENTRY_COPY) ? bound_ch : 4;
+    e.bound_ch   = (kind == ENTRY_COPY) ? bound_ch : bound_loss;
     e.bound_fs   = (kind == ENTRY_COPY) ?
                    64'(bound_pclk) * pclk_period_fs + 64'(bound_ch) * ck.period_fs : 0;
     entries.push_back(e);

@@ -28,8 +28,10 @@ package tb_pts_pkg;
   // A configuration copy lands within this many cycles of pclk plus this many
   // of the channel clock after its write. A second write inside a round trip
   // waits for the first copy's acknowledge, about one and a half round trips.
+  // A register reset takes the channel's copy away by its bound_loss-th edge.
   int bound_ch   = 12;
   int bound_pclk = 8;
+  int bound_loss = 4;
 
   // ==========================================================================
   // Records

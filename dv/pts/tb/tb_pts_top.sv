@@ -69,6 +69,7 @@ module tb_pts_top;
     verbose   = $test$plusargs("VERBOSE");
     void'($value$plusargs("BOUND_CH=%d", bound_ch));
     void'($value$plusargs("BOUND_PCLK=%d", bound_pclk));
+    void'($value$plusargs("BOUND_LOSS=%d", bound_loss));
     test_name = name;
     void'($urandom(seed));
     tests = new(tx_ck, rx_ck, p_ck, tx_tap, rx_tap, apb, seed);

@@ -21,6 +21,19 @@ module tb_kt_cdc_mirror;
   localparam string       TB_NAME         = "tb_kt_cdc_mirror";
   // verilog_format: on
 
+  // The late synchronizer model takes each change at one of two edges, so
+  // the model below follows the outputs of the mirror's own synchronizers
+  // and the level synchronizer is allowed either lag.
+`ifdef TB_LATE_SYNC
+  localparam bit LATE_SYNC = 1'b1;
+`else
+  localparam bit LATE_SYNC = 1'b0;
+`endif
+
+  // Destination edges after a source reset by which dst_valid_o is low; the
+  // late model may add one at the synchronizer that carries the peer state
+  localparam int unsigned VALID_FALL_EDGES = LATE_SYNC ? 4 : 3;
+
   // One phase: half periods of both clocks and the mean number of reset
   // pulses on each side in ten round trips
   typedef struct {
@@ -87,28 +100,40 @@ module tb_kt_cdc_mirror;
     .dst_update_o(dst_update)
   );
 
-  kt_cdc_mirror_sva #(
-    .WIDTH(WIDTH)
-  ) u_sva (
-    .src_clk_i       (src_clk),
-    .src_rst_ni      (src_rst_n),
-    .src_data_i      (src_data),
-    .dst_clk_i       (dst_clk),
-    .dst_rst_ni      (dst_rst_n),
-    .dst_data_i      (dst_data),
-    .dst_valid_i     (dst_valid),
-    .dst_update_i    (dst_update),
-    .src_local_rst_ni(u_dut.src_rst_n),
-    .dst_local_rst_ni(u_dut.dst_rst_n),
-    .load_i          (u_dut.load),
-    .copy_i          (u_dut.copy),
-    .req_i           (u_dut.req_q),
-    .ack_i           (u_dut.ack_q),
-    .bundle_i        (u_dut.bundle_q),
-    .copy_data_i     (u_dut.data_q),
-    .watch_i         (watch),
-    .failures_o      (sva_failures)
-  );
+  // The property harness counts synchronizer edges as the wrapper takes
+  // them, so the late runs check the handshake below instead
+  if (!LATE_SYNC) begin : g_sva
+    kt_cdc_mirror_sva #(
+      .WIDTH(WIDTH)
+    ) u_sva (
+      .src_clk_i       (src_clk),
+      .src_rst_ni      (src_rst_n),
+      .src_data_i      (src_data),
+      .dst_clk_i       (dst_clk),
+      .dst_rst_ni      (dst_rst_n),
+      .dst_data_i      (dst_data),
+      .dst_valid_i     (dst_valid),
+      .dst_update_i    (dst_update),
+      .src_local_rst_ni(u_dut.src_rst_n),
+      .dst_local_rst_ni(u_dut.dst_rst_n),
+      .load_i          (u_dut.load),
+      .copy_i          (u_dut.copy),
+      .req_i           (u_dut.req_q),
+      .ack_i           (u_dut.ack_q),
+      .bundle_i        (u_dut.bundle_q),
+      .copy_data_i     (u_dut.data_q),
+      .watch_i         (watch),
+      .failures_o      (sva_failures)
+    );
+  end else begin : g_late_handshake
+    // A new bundle is loaded only once the last one was taken
+    always @(posedge src_clk) begin
+      if (u_dut.src_rst_n && u_dut.load) begin
+        check(u_dut.req_q == u_dut.ack_q, "bundle loaded before the last one was copied");
+      end
+    end
+    assign sva_failures = 0;
+  end
 
   // ==========================================================================
   // Mirror clocks
@@ -133,8 +158,11 @@ module tb_kt_cdc_mirror;
   // Four of each are allowed, and six after a reset release, which adds the
   // two edges of the other side's reset synchronizer. A copy reaches the
   // outputs four destination periods after it is taken.
+  // The late model adds one period of its clock at each synchronizer: the
+  // request and acknowledge on a round trip, and the two reset synchronizers
+  // on a release.
   function automatic longint round_trip();
-    return 64'd8 * (longint'(src_half) + longint'(dst_half));
+    return (LATE_SYNC ? 64'd10 : 64'd8) * (longint'(src_half) + longint'(dst_half));
   endfunction
 
   function automatic longint land_time();
@@ -142,7 +170,7 @@ module tb_kt_cdc_mirror;
   endfunction
 
   function automatic longint release_time();
-    return 64'd12 * (longint'(src_half) + longint'(dst_half)) + land_time();
+    return (LATE_SYNC ? 64'd16 : 64'd12) * (longint'(src_half) + longint'(dst_half)) + land_time();
   endfunction
 
   // ==========================================================================
@@ -150,7 +178,10 @@ module tb_kt_cdc_mirror;
   // ==========================================================================
   // The model steps the same handshake and output stage on the same edges
   // from the ports alone. Simulation has no metastability, so the mirror
-  // must match it cycle for cycle.
+  // must match it cycle for cycle. With the late synchronizer model the
+  // local resets, the peer state and the handshake's load and copy are
+  // taken from the mirror, and the data path and output stage must still
+  // match cycle for cycle.
   logic [      1:0] model_src_peer_q;
   logic [      1:0] model_dst_peer_q;
   logic             model_src_rst_n;
@@ -165,6 +196,7 @@ module tb_kt_cdc_mirror;
   logic             model_update_q;
   logic [WIDTH-1:0] model_data_q;
   logic [      1:0] model_alive_q;
+  logic             model_alive;
   logic [      2:0] model_commit_q;
   logic             model_commit;
   logic [WIDTH-1:0] model_hold_q;
@@ -188,11 +220,12 @@ module tb_kt_cdc_mirror;
     end
   end
 
-  assign model_src_rst_n = src_rst_n && model_src_peer_q[1];
-  assign model_dst_rst_n = dst_rst_n && model_dst_peer_q[1];
-  assign model_load      = (model_ack_pipe_q[1] == model_req_q);
-  assign model_copy      = (model_req_pipe_q[1] != model_ack_q);
-  assign model_commit    = model_commit_q[2] && model_alive_q[1];
+  assign model_src_rst_n = LATE_SYNC ? u_dut.src_rst_n : (src_rst_n && model_src_peer_q[1]);
+  assign model_dst_rst_n = LATE_SYNC ? u_dut.dst_rst_n : (dst_rst_n && model_dst_peer_q[1]);
+  assign model_alive     = LATE_SYNC ? u_dut.u_peer_alive_sync.q_o : model_alive_q[1];
+  assign model_load      = LATE_SYNC ? u_dut.load : (model_ack_pipe_q[1] == model_req_q);
+  assign model_copy      = LATE_SYNC ? u_dut.copy : (model_req_pipe_q[1] != model_ack_q);
+  assign model_commit    = model_commit_q[2] && model_alive;
 
   always_ff @(posedge src_clk or negedge model_src_rst_n) begin
     if (!model_src_rst_n) begin
@@ -233,7 +266,7 @@ module tb_kt_cdc_mirror;
       model_alive_q      <= {model_alive_q[0], model_dst_peer_q[1]};
       model_commit_q     <= {model_commit_q[1:0], model_update_q};
       model_out_update_q <= model_commit;
-      if (!model_alive_q[1]) begin
+      if (!model_alive) begin
         model_out_valid_q <= 1'b0;
       end else if (model_commit) begin
         model_out_valid_q <= 1'b1;
@@ -332,10 +365,10 @@ module tb_kt_cdc_mirror;
             "dst_data_o %h, model %h", dst_data, model_out_data_q));
     end
 
-    if (src_reset_edges < 4) begin
+    if (src_reset_edges <= VALID_FALL_EDGES) begin
       src_reset_edges++;
     end
-    if (!dst_rst_n || (!src_rst_n && src_reset_edges > 3)) begin
+    if (!dst_rst_n || (!src_rst_n && src_reset_edges > VALID_FALL_EDGES)) begin
       check(!dst_valid, "dst_valid_o high in reset");
     end
 
@@ -377,8 +410,9 @@ module tb_kt_cdc_mirror;
 
     // A source reset clears dst_valid_o by its third destination edge, and
     // no stale copy can land after that
-    if (stale && src_reset_edges > 3) begin
-      check(!dst_valid, "dst_valid_o high four destination edges after a source reset");
+    if (stale && src_reset_edges > VALID_FALL_EDGES) begin
+      check(!dst_valid, $sformatf("dst_valid_o high %0d destination edges after a source reset",
+                                  VALID_FALL_EDGES + 1));
       stale     = 1'b0;
       copy_seen = 1'b0;
       stale_values.delete();
@@ -527,18 +561,39 @@ module tb_kt_cdc_mirror;
   // Level synchronizer
   // ==========================================================================
   // Two stages: the output at an edge is the input two edges before, and the
-  // reset value while rst_ni is low.
-  logic [SYNC_WIDTH-1:0] level_pipe[2];
+  // reset value while rst_ni is low. A late synchronizer may show any bit of
+  // the input three edges before instead.
+  logic [SYNC_WIDTH-1:0] level_pipe[3];
+  longint unsigned       level_late;
+  longint unsigned       level_on_time;
 
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       level_pipe[0] <= SYNC_RESET;
       level_pipe[1] <= SYNC_RESET;
+      level_pipe[2] <= SYNC_RESET;
     end else begin
       level_pipe[0] <= level_d;
       level_pipe[1] <= level_pipe[0];
+      level_pipe[2] <= level_pipe[1];
     end
   end
+
+  function automatic logic level_ok(input logic [SYNC_WIDTH-1:0] q);
+    for (int i = 0; i < SYNC_WIDTH; i++) begin
+      if (q[i] !== level_pipe[1][i] && !(LATE_SYNC && q[i] === level_pipe[2][i])) begin
+        return 1'b0;
+      end
+      if (level_pipe[1][i] !== level_pipe[2][i]) begin
+        if (q[i] === level_pipe[1][i]) begin
+          level_on_time++;
+        end else begin
+          level_late++;
+        end
+      end
+    end
+    return 1'b1;
+  endfunction
 
   task automatic run_level_sync();
     rst_ni  = 1'b1;
@@ -547,7 +602,7 @@ module tb_kt_cdc_mirror;
     reset_for(2);
     for (int unsigned cycle = 0; cycle < SYNC_CYCLES; cycle++) begin
       @(negedge clk_i);
-      check(level_q === level_pipe[1], $sformatf(
+      check(level_ok(level_q), $sformatf(
             "level synchronizer %b, expected %b", level_q, level_pipe[1]));
       level_d = SYNC_WIDTH'(next_random());
       if (random_below(100) == 0) begin
@@ -592,6 +647,10 @@ module tb_kt_cdc_mirror;
       check(!async_rst_sync_n, "reset synchronizer released on the first edge");
       @(posedge clk_i);
       #1;
+      if (LATE_SYNC && !async_rst_sync_n) begin
+        @(posedge clk_i);
+        #1;
+      end
       check(async_rst_sync_n, "reset synchronizer not released on the second edge");
       repeat (random_below(4)) @(posedge clk_i);
       #1;
@@ -619,7 +678,7 @@ module tb_kt_cdc_mirror;
     short_pulses    = 0;
     copy_seen       = 1'b0;
     stale           = 1'b0;
-    src_reset_edges = 4;
+    src_reset_edges = VALID_FALL_EDGES + 1;
     update_before   = 1'b0;
     valid_before    = 1'b0;
     deadline        = 0;
@@ -672,6 +731,9 @@ module tb_kt_cdc_mirror;
     check(stale_updates > 0, "no copy landed between a source reset and the fall of dst_valid_o");
     check(latency_checks > 0, "the copy latency was never checked");
     check(sva_failures == 0, $sformatf("%0d property failures", sva_failures));
+    check(level_on_time > 0 && (level_late > 0 || !LATE_SYNC), $sformatf(
+          "level synchronizer changes: %0d after two edges, %0d after three", level_on_time,
+          level_late));
     $display("%s: %0d copies (%0d after a source reset), %0d and %0d reset pulses (%0d one cycle long, %0d during a load)",
              TB_NAME, updates, stale_updates, src_pulses, dst_pulses, short_pulses, busy_resets);
     finish_test();
