@@ -242,6 +242,25 @@ $(STATUS)/verilator-pts-%: $(PTS_VLT_BIN)
 $(PTS_VLT_BIN):
 	@$(call vlt_build,$(PTS_TB_LIST),$(PTS_TB_TOP),$(PTS_VLT_DIR),verilator-pts-build)
 
+# The mirror unit test and the PCS timestamp unit's reset tests with the
+# synchronizer model that takes each change one edge late at random, in the
+# simulator. The model adds an edge at the synchronizer that carries a
+# register reset to the channel, so those runs allow the copy to be lost
+# by the fifth edge.
+LATE_DIR       := dv/models
+LATE_UNITS     := kt_cdc_mirror
+LATE_PTS_LIST  := $(LATE_DIR)/tb_pts_late.f
+LATE_PTS_TESTS := $(filter resets-%,$(PTS_TESTS))
+LATE_PTS_ARGS  := +BOUND_LOSS=5
+RUNS += $(LATE_UNITS:%=unit-%-late) $(LATE_PTS_TESTS:%=sim-pts-late-%)
+
+$(STATUS)/unit-%-late:
+	@$(call run_sim,unit-$*-late,$(call sim_run,$(LATE_DIR)/tb_$*_late.f,tb_$*,$(UNIT_SEED),+SEED=$(UNIT_SEED)))
+
+$(STATUS)/sim-pts-late-%:
+	@mkdir -p $(OUT)/sim-pts-late/$*
+	@$(call run_sim,sim-pts-late-$*,$(call sim_run,$(LATE_PTS_LIST),$(PTS_TB_TOP),$(call test_seed,$*),$(call test_args,$*,sim-pts-late) $(LATE_PTS_ARGS)))
+
 # Reset from X, in the simulator with every register left at X
 $(STATUS)/reset-x:
 	@$(call run_sim,reset-x,$(call sim_run_x,$(RESET_X_LIST),$(RESET_X_TOP),$(UNIT_SEED)))
