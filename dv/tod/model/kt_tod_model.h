@@ -76,10 +76,20 @@ void ktm_copy(void *dst, void *src);
 void ktm_reset(void *h);
 
 /* Cycle in which the servo's results act, as a delay after the sample cycle
- * s, from 1 to KTM_SERVO_BUSY (16 after a new handle or a reset). The servo
- * step executes in cycle s + delay, so it shows in T(s + delay + 1), and the
- * new adjustment is A(s + delay + 1) on. */
+ * s, from 1 to KTM_SERVO_BUSY (16 in a new handle, kept by a reset). The
+ * servo step executes in cycle s + delay, so it shows in T(s + delay + 1),
+ * and the new adjustment is A(s + delay + 1) on. The delay is read in every
+ * cycle, so a change also moves the results of a sample already taken, and
+ * results whose cycle has passed act in the next cycle run. */
 void ktm_servo_delay(void *h, int delay);
+
+/* 1 when both handles hold the same whole state, hidden parts included
+ * (slew count, synchronizer, filter and arming, holdoff and missing-pulse
+ * references, edges in flight, overtaking steps, held sample commands,
+ * pending servo results, register image, output pipeline, 1PPS output
+ * enable and last u seconds), with the same cycle count and servo delay.
+ * Events and ktm_last_edge are not compared. */
+int ktm_same(void *a, void *b);
 
 /* ===========================================================================
  * Configuration in use

@@ -1,0 +1,1369 @@
+/* ===========================================================================
+ * kt_tod_model.c : time-of-day counter, servo and 1PPS model
+ * ===========================================================================
+ */
+#include <stdint.h>
+#include <stdio.h>
+#include <stdlib.h>
+#include <string.h>
+
+#include "kt_tod_model.h"
+
+__extension__ typedef unsigned __int128 u128;
+__extension__ typedef __int128 i128;
+
+#define NS_PER_SEC     1000000000ull
+#define SEC_UNITS      ((u128)NS_PER_SEC << 48)   /* one second in 2^-48 ns */
+#define SEC_UNITS16    ((int64_t)NS_PER_SEC << 16) /* one second in 2^-16 ns */
+#define HALF_SEC16     ((int64_t)500000000 << 16)
+#define SEC_MASK       ((1ull << 48) - 1)
+#define ERR_MAX        65535999999999LL
+#define INT64_TOP      ((int64_t)0x7FFFFFFFFFFFFFFFll)
+#define MASK96         (((u128)1 << 96) - 1)
+
+#define PERIOD_RESET   ((u128)720575940379279ull)
+#define FILTER_RESET   4u
+#define HOLDOFF_RESET  500000000u
+#define TIMEOUT_RESET  1500000000u
+#define WIDTH_RESET    100000000u
+
+#define REG_WORDS      23   /* CTRL at word 1 to PPS_OUT_WIDTH at word 22 */
+#define RING           8
+#define STEP_LOG       16
+#define QUEUE          16
+#define HELD           4
+#define RUN_CAP        0xFFFFu
+#define BULK_MAX       ((uint64_t)1 << 40)
+
+enum { CLASS_OFF, CLASS_PPS, CLASS_SOFTWARE };
+
+/* ===========================================================================
+ * State
+ * ===========================================================================
+ */
+typedef struct {
+  u128 period;
+  int servo_mode;
+  int step_mode;
+  int pps_out_en;
+  int64_t freq_adj;
+  uint64_t freq_limit;
+  uint32_t kp_mantissa;
+  int kp_shift;
+  uint32_t ki_mantissa;
+  int ki_shift;
+  uint64_t step_threshold;
+  uint32_t lock_threshold;
+  uint32_t unlock_threshold;
+  uint32_t lock_count;
+  uint32_t pps_filter;
+  int32_t pps_comp;
+  uint32_t pps_window;
+  uint32_t pps_holdoff;
+  uint32_t pps_timeout;
+  uint32_t pps_out_lead;
+  uint32_t pps_out_width;
+} cfg_t;
+
+typedef struct {
+  uint64_t sec;
+  u128 sub;       /* nanoseconds and fraction, 2^-48 ns */
+} tod_t;
+
+typedef struct {
+  int state;
+  int lock_count;
+  int64_t integ;
+  int64_t adj;
+  int64_t sample;
+} servo_t;
+
+typedef struct {
+  uint64_t c;
+  uint64_t raw_sec;
+  int64_t raw_sub;     /* 2^-16 ns */
+  uint64_t time_c;
+  int32_t comp;
+} edge_t;
+
+typedef struct {
+  uint64_t cycle;
+  int valid;
+  int load;
+  int64_t offset;      /* 2^-16 ns */
+} step_log_t;
+
+typedef struct {
+  uint64_t cycle;      /* cycles run since the reset */
+  int delay;
+
+  /* configuration in use in the next cycle and the two before it */
+  cfg_t cfg;
+  cfg_t cfg_prev;
+  cfg_t cfg_prev2;
+  uint32_t regs[REG_WORDS];
+
+  /* times, T(j) and B(j) kept at j % RING for j from cycle - 4 to cycle */
+  tod_t tod;
+  u128 bus;
+  tod_t ring_tod[RING];
+  u128 ring_bus[RING];
+  int time_set;
+
+  int64_t slew_delta;
+  uint64_t slew_left;
+
+  /* servo */
+  servo_t servo;
+  int64_t adj_active;
+  int pending;
+  uint64_t sample_cycle;
+  int pending_step;
+  int64_t pending_offset;
+  int step_due;
+  int64_t step_due_offset;
+  int have_busy;
+  uint64_t busy_until;
+  int held_count;
+  int64_t held[HELD];
+
+  /* 1PPS input */
+  int sync1;
+  int sync2;
+  int armed;
+  int taken;
+  uint32_t run;
+  int detect_count;
+  uint64_t detect[QUEUE];
+  int flight_count;
+  edge_t flight[QUEUE];
+  step_log_t log[STEP_LOG];
+  int have_last;
+  uint64_t c_last;
+  uint64_t time_last;
+  uint64_t missing_ref;
+  uint64_t capture_sec;
+  int64_t capture_sub;
+
+  /* 1PPS output */
+  int enable;
+  uint64_t prev_usec;
+
+  uint32_t counters[6];
+  int clear_pending;
+
+  /* last cycle, not compared */
+  uint64_t out_sec;
+  int out_ns;
+  int out_frac;
+  uint64_t out_time;
+  int out_pps;
+  u128 out_inc;
+  int64_t out_adj;
+  int64_t out_slew;
+  int events;
+  int events_all;
+  uint64_t edge_raw_sec;
+  int64_t edge_raw_sub;
+  uint64_t edge_comp_sec;
+  int64_t edge_comp_sub;
+  int64_t edge_e;
+  int edge_accepted;
+} model_t;
+
+/* ===========================================================================
+ * Helpers
+ * ===========================================================================
+ */
+static model_t *handle(void *h)
+{
+  if (!h) {
+    fprintf(stderr, "ktm: null handle\n");
+    abort();
+  }
+  return (model_t *)h;
+}
+
+static int64_t clamp64(i128 value, i128 low, i128 high)
+{
+  if (value < low) {
+    return (int64_t)low;
+  }
+  if (value > high) {
+    return (int64_t)high;
+  }
+  return (int64_t)value;
+}
+
+static int64_t sign_extend(uint64_t value, int bits)
+{
+  uint64_t sign = 1ull << (bits - 1);
+  value &= (sign << 1) - 1;
+  return (int64_t)((value ^ sign) - sign);
+}
+
+static int shift_of(int shift)
+{
+  return (int)sign_extend((uint64_t)(unsigned)shift, 6);
+}
+
+static int64_t abs64(int64_t value)
+{
+  return value < 0 ? -value : value;
+}
+
+/* floor(value / 2^bits) */
+static i128 floor_shift(i128 value, int bits)
+{
+  if (value >= 0) {
+    return value >> bits;
+  }
+  return -((-value + (((i128)1 << bits) - 1)) >> bits);
+}
+
+static int mode_class(int mode)
+{
+  return mode == KTM_MODE_PPS ? CLASS_PPS :
+         mode == KTM_MODE_SOFTWARE ? CLASS_SOFTWARE : CLASS_OFF;
+}
+
+static uint64_t limit_of(const cfg_t *cfg)
+{
+  u128 quarter = cfg->period >> 2;
+  return quarter < (u128)cfg->freq_limit ? (uint64_t)quarter : cfg->freq_limit;
+}
+
+static int64_t manual_of(const cfg_t *cfg)
+{
+  i128 limit = limit_of(cfg);
+  return clamp64(cfg->freq_adj, -limit, limit);
+}
+
+static int cfg_equal(const cfg_t *a, const cfg_t *b)
+{
+  return a->period == b->period && a->servo_mode == b->servo_mode &&
+         a->step_mode == b->step_mode && a->pps_out_en == b->pps_out_en &&
+         a->freq_adj == b->freq_adj && a->freq_limit == b->freq_limit &&
+         a->kp_mantissa == b->kp_mantissa && a->kp_shift == b->kp_shift &&
+         a->ki_mantissa == b->ki_mantissa && a->ki_shift == b->ki_shift &&
+         a->step_threshold == b->step_threshold &&
+         a->lock_threshold == b->lock_threshold &&
+         a->unlock_threshold == b->unlock_threshold &&
+         a->lock_count == b->lock_count && a->pps_filter == b->pps_filter &&
+         a->pps_comp == b->pps_comp && a->pps_window == b->pps_window &&
+         a->pps_holdoff == b->pps_holdoff &&
+         a->pps_timeout == b->pps_timeout &&
+         a->pps_out_lead == b->pps_out_lead &&
+         a->pps_out_width == b->pps_out_width;
+}
+
+/* Carries and borrows of whole seconds, seconds modulo 2^48 */
+static void normalize(uint64_t *sec, i128 *sub, i128 unit)
+{
+  i128 carry = *sub / unit;
+  *sub -= carry * unit;
+  if (*sub < 0) {
+    *sub += unit;
+    carry -= 1;
+  }
+  *sec = (uint64_t)((i128)*sec + carry) & SEC_MASK;
+}
+
+static void tod_add(tod_t *tod, i128 amount)
+{
+  i128 sub = (i128)tod->sub + amount;
+  normalize(&tod->sec, &sub, (i128)SEC_UNITS);
+  tod->sub = (u128)sub;
+}
+
+/* tod_o fields of a time of day, the subsecond part in 2^-16 ns */
+static int64_t sub16_of(const tod_t *tod)
+{
+  return (int64_t)(tod->sub >> 32);
+}
+
+static tod_t tod_at(const model_t *h, uint64_t j)
+{
+  if (j > h->cycle || j + 4 < h->cycle) {
+    fprintf(stderr, "ktm: time of cycle %llu is not kept\n",
+            (unsigned long long)j);
+    abort();
+  }
+  return h->ring_tod[j % RING];
+}
+
+/* ===========================================================================
+ * Configuration
+ * ===========================================================================
+ */
+static void cfg_reset(cfg_t *cfg)
+{
+  memset(cfg, 0, sizeof(*cfg));
+  cfg->period = PERIOD_RESET;
+  cfg->pps_filter = FILTER_RESET;
+  cfg->pps_holdoff = HOLDOFF_RESET;
+  cfg->pps_timeout = TIMEOUT_RESET;
+  cfg->pps_out_width = WIDTH_RESET;
+}
+
+static uint32_t cfg_word(const cfg_t *cfg, int word)
+{
+  switch (word) {
+    case 1:
+      return (uint32_t)(cfg->servo_mode & 3) << 4 |
+             (uint32_t)(cfg->step_mode & 3) << 8 |
+             (uint32_t)(cfg->pps_out_en & 1) << 12;
+    case 2:  return (uint32_t)cfg->period;
+    case 3:  return (uint32_t)(cfg->period >> 32) & 0xFFFF;
+    case 4:  return (uint32_t)(cfg->period >> 48) & 0xFFFFF;
+    case 5:  return (uint32_t)(uint64_t)cfg->freq_adj;
+    case 6:  return (uint32_t)((uint64_t)cfg->freq_adj >> 32);
+    case 7:  return (uint32_t)cfg->freq_limit;
+    case 8:  return (uint32_t)(cfg->freq_limit >> 32) & 0x7FFFFFFF;
+    case 9:  return cfg->kp_mantissa | (uint32_t)(cfg->kp_shift & 0x3F) << 16;
+    case 10: return cfg->ki_mantissa | (uint32_t)(cfg->ki_shift & 0x3F) << 16;
+    case 11: return (uint32_t)cfg->step_threshold;
+    case 12: return (uint32_t)(cfg->step_threshold >> 32) & 0x7FFF;
+    case 13: return cfg->lock_threshold;
+    case 14: return cfg->unlock_threshold;
+    case 15: return cfg->lock_count;
+    case 16: return cfg->pps_filter;
+    case 17: return (uint32_t)cfg->pps_comp;
+    case 18: return cfg->pps_window;
+    case 19: return cfg->pps_holdoff;
+    case 20: return cfg->pps_timeout;
+    case 21: return cfg->pps_out_lead;
+    case 22: return cfg->pps_out_width;
+    default: return 0;
+  }
+}
+
+static void cfg_from_words(cfg_t *cfg, const uint32_t *w)
+{
+  cfg->servo_mode = (int)(w[1] >> 4) & 3;
+  cfg->step_mode = (int)(w[1] >> 8) & 3;
+  cfg->pps_out_en = (int)(w[1] >> 12) & 1;
+  cfg->period = (u128)(w[4] & 0xFFFFF) << 48 | (u128)(w[3] & 0xFFFF) << 32 | w[2];
+  cfg->freq_adj = (int64_t)((uint64_t)w[6] << 32 | w[5]);
+  cfg->freq_limit = (uint64_t)(w[8] & 0x7FFFFFFF) << 32 | w[7];
+  cfg->kp_mantissa = w[9] & 0xFFFF;
+  cfg->kp_shift = shift_of((int)(w[9] >> 16));
+  cfg->ki_mantissa = w[10] & 0xFFFF;
+  cfg->ki_shift = shift_of((int)(w[10] >> 16));
+  cfg->step_threshold = (uint64_t)(w[12] & 0x7FFF) << 32 | w[11];
+  cfg->lock_threshold = w[13];
+  cfg->unlock_threshold = w[14];
+  cfg->lock_count = w[15] & 0xFF;
+  cfg->pps_filter = w[16] & 0xFF;
+  cfg->pps_comp = (int32_t)w[17];
+  cfg->pps_window = w[18] & 0x3FFFFFFF;
+  cfg->pps_holdoff = w[19];
+  cfg->pps_timeout = w[20];
+  cfg->pps_out_lead = w[21] & 0x3FFFFFFF;
+  cfg->pps_out_width = w[22] & 0x3FFFFFFF;
+}
+
+void ktm_config(void *vh, unsigned long long period_ns,
+                unsigned long long period_frac, int servo_mode, int step_mode,
+                int pps_out_en, long long freq_adj,
+                unsigned long long freq_limit, int kp_mantissa, int kp_shift,
+                int ki_mantissa, int ki_shift,
+                unsigned long long step_threshold, int lock_threshold,
+                int unlock_threshold, int lock_count, int pps_filter,
+                int pps_comp, int pps_window, int pps_holdoff,
+                int pps_timeout, int pps_out_lead, int pps_out_width)
+{
+  model_t *h = handle(vh);
+  cfg_t *cfg = &h->cfg;
+  cfg->period = (u128)(period_ns & 0xFFFFF) << 48 | (period_frac & 0xFFFFFFFFFFFFull);
+  cfg->servo_mode = servo_mode & 3;
+  cfg->step_mode = step_mode & 3;
+  cfg->pps_out_en = pps_out_en & 1;
+  cfg->freq_adj = freq_adj;
+  cfg->freq_limit = freq_limit & 0x7FFFFFFFFFFFFFFFull;
+  cfg->kp_mantissa = (uint32_t)kp_mantissa & 0xFFFF;
+  cfg->kp_shift = shift_of(kp_shift);
+  cfg->ki_mantissa = (uint32_t)ki_mantissa & 0xFFFF;
+  cfg->ki_shift = shift_of(ki_shift);
+  cfg->step_threshold = step_threshold & 0x7FFFFFFFFFFFull;
+  cfg->lock_threshold = (uint32_t)lock_threshold;
+  cfg->unlock_threshold = (uint32_t)unlock_threshold;
+  cfg->lock_count = (uint32_t)lock_count & 0xFF;
+  cfg->pps_filter = (uint32_t)pps_filter & 0xFF;
+  cfg->pps_comp = pps_comp;
+  cfg->pps_window = (uint32_t)pps_window & 0x3FFFFFFF;
+  cfg->pps_holdoff = (uint32_t)pps_holdoff;
+  cfg->pps_timeout = (uint32_t)pps_timeout;
+  cfg->pps_out_lead = (uint32_t)pps_out_lead & 0x3FFFFFFF;
+  cfg->pps_out_width = (uint32_t)pps_out_width & 0x3FFFFFFF;
+}
+
+void ktm_write_reg(void *vh, int addr, int data)
+{
+  model_t *h = handle(vh);
+  int word = (addr & 0xFFC) >> 2;
+  if (word >= 1 && word < REG_WORDS) {
+    h->regs[word] = (uint32_t)data;
+  }
+}
+
+void ktm_apply(void *vh)
+{
+  model_t *h = handle(vh);
+  cfg_from_words(&h->cfg, h->regs);
+}
+
+int ktm_in_use_reg(void *vh, int addr)
+{
+  model_t *h = handle(vh);
+  int offset = addr & 0xFFF;
+  if (offset >= 0x200) {
+    offset -= 0x200;
+  }
+  if ((offset & 3) != 0 || offset < 0x004 || offset >= REG_WORDS * 4) {
+    return 0;
+  }
+  return (int)cfg_word(&h->cfg, offset >> 2);
+}
+
+unsigned long long ktm_freq_limit(void *vh)
+{
+  return limit_of(&handle(vh)->cfg);
+}
+
+/* ===========================================================================
+ * Handles
+ * ===========================================================================
+ */
+void ktm_reset(void *vh)
+{
+  model_t *h = handle(vh);
+  int delay = h->delay;
+  uint32_t regs[REG_WORDS];
+  memcpy(regs, h->regs, sizeof(regs));
+  memset(h, 0, sizeof(*h));
+  h->delay = delay;
+  memcpy(h->regs, regs, sizeof(regs));
+  cfg_reset(&h->cfg);
+  h->cfg_prev = h->cfg;
+  h->cfg_prev2 = h->cfg;
+  h->sync1 = 1;
+  h->sync2 = 1;
+}
+
+void *ktm_new(void)
+{
+  model_t *h = (model_t *)calloc(1, sizeof(model_t));
+  cfg_t cfg;
+  int word;
+  if (!h) {
+    fprintf(stderr, "ktm: out of memory\n");
+    abort();
+  }
+  h->delay = KTM_SERVO_BUSY;
+  cfg_reset(&cfg);
+  for (word = 1; word < REG_WORDS; word++) {
+    h->regs[word] = cfg_word(&cfg, word);
+  }
+  ktm_reset(h);
+  return h;
+}
+
+void ktm_free(void *vh)
+{
+  free(vh);
+}
+
+void ktm_copy(void *dst, void *src)
+{
+  memcpy(handle(dst), handle(src), sizeof(model_t));
+}
+
+void *ktm_clone(void *vh)
+{
+  void *copy = ktm_new();
+  ktm_copy(copy, vh);
+  return copy;
+}
+
+void ktm_servo_delay(void *vh, int delay)
+{
+  model_t *h = handle(vh);
+  h->delay = delay < 1 ? 1 : delay > KTM_SERVO_BUSY ? KTM_SERVO_BUSY : delay;
+}
+
+int ktm_same(void *va, void *vb)
+{
+  model_t *a = handle(va);
+  model_t *b = handle(vb);
+  uint64_t j;
+  int i;
+  if (a->cycle != b->cycle || a->delay != b->delay ||
+      !cfg_equal(&a->cfg, &b->cfg) || !cfg_equal(&a->cfg_prev, &b->cfg_prev) ||
+      !cfg_equal(&a->cfg_prev2, &b->cfg_prev2) ||
+      memcmp(a->regs, b->regs, sizeof(a->regs)) != 0) {
+    return 0;
+  }
+  for (j = a->cycle >= 4 ? a->cycle - 4 : 0; j <= a->cycle; j++) {
+    const tod_t *ta = &a->ring_tod[j % RING];
+    const tod_t *tb = &b->ring_tod[j % RING];
+    if (ta->sec != tb->sec || ta->sub != tb->sub ||
+        a->ring_bus[j % RING] != b->ring_bus[j % RING]) {
+      return 0;
+    }
+  }
+  if (a->time_set != b->time_set || a->slew_left != b->slew_left ||
+      (a->slew_left && a->slew_delta != b->slew_delta)) {
+    return 0;
+  }
+  if (a->servo.state != b->servo.state ||
+      a->servo.lock_count != b->servo.lock_count ||
+      a->servo.integ != b->servo.integ || a->servo.adj != b->servo.adj ||
+      a->servo.sample != b->servo.sample || a->adj_active != b->adj_active ||
+      a->pending != b->pending || a->step_due != b->step_due ||
+      a->have_busy != b->have_busy || a->held_count != b->held_count) {
+    return 0;
+  }
+  if (a->pending && (a->sample_cycle != b->sample_cycle ||
+                     a->pending_step != b->pending_step ||
+                     (a->pending_step && a->pending_offset != b->pending_offset))) {
+    return 0;
+  }
+  if ((a->step_due && a->step_due_offset != b->step_due_offset) ||
+      (a->have_busy && a->busy_until != b->busy_until)) {
+    return 0;
+  }
+  for (i = 0; i < a->held_count; i++) {
+    if (a->held[i] != b->held[i]) {
+      return 0;
+    }
+  }
+  if (a->sync1 != b->sync1 || a->sync2 != b->sync2 || a->armed != b->armed ||
+      a->taken != b->taken || a->run != b->run ||
+      a->detect_count != b->detect_count || a->flight_count != b->flight_count ||
+      a->have_last != b->have_last || a->missing_ref != b->missing_ref ||
+      a->capture_sec != b->capture_sec || a->capture_sub != b->capture_sub ||
+      a->enable != b->enable || a->prev_usec != b->prev_usec ||
+      a->clear_pending != b->clear_pending ||
+      memcmp(a->counters, b->counters, sizeof(a->counters)) != 0) {
+    return 0;
+  }
+  if (a->have_last && (a->c_last != b->c_last || a->time_last != b->time_last)) {
+    return 0;
+  }
+  for (i = 0; i < a->detect_count; i++) {
+    if (a->detect[i] != b->detect[i]) {
+      return 0;
+    }
+  }
+  for (i = 0; i < a->flight_count; i++) {
+    const edge_t *ea = &a->flight[i];
+    const edge_t *eb = &b->flight[i];
+    if (ea->c != eb->c || ea->raw_sec != eb->raw_sec ||
+        ea->raw_sub != eb->raw_sub || ea->time_c != eb->time_c ||
+        ea->comp != eb->comp) {
+      return 0;
+    }
+  }
+  for (i = 0; i < STEP_LOG; i++) {
+    const step_log_t *la = &a->log[i];
+    const step_log_t *lb = &b->log[i];
+    int live_a = la->valid && la->cycle + STEP_LOG > a->cycle;
+    int live_b = lb->valid && lb->cycle + STEP_LOG > b->cycle;
+    if (live_a != live_b ||
+        (live_a && (la->cycle != lb->cycle || la->load != lb->load ||
+                    la->offset != lb->offset))) {
+      return 0;
+    }
+  }
+  return 1;
+}
+
+/* ===========================================================================
+ * Servo
+ * ===========================================================================
+ */
+long long ktm_scale(int mantissa, int shift, long long x)
+{
+  i128 product = (i128)x * (i128)((uint32_t)mantissa & 0xFFFF);
+  int s = shift_of(shift);
+  i128 top = INT64_TOP;
+  if (s >= 0) {
+    return clamp64(product * ((i128)1 << s), -top, top);
+  }
+  return clamp64(floor_shift(product + ((i128)1 << (-s - 1)), -s), -top, top);
+}
+
+static void count(model_t *h, int index)
+{
+  if (h->counters[index] != 0xFFFFFFFFu) {
+    h->counters[index]++;
+  }
+}
+
+/* Applies one sample to the servo state, returns 1 when it steps */
+static int servo_compute(model_t *h, const cfg_t *cfg, int64_t e_in,
+                         int64_t *offset, int *clamped)
+{
+  servo_t *servo = &h->servo;
+  int64_t e = clamp64(e_in, -ERR_MAX, ERR_MAX);
+  int64_t magnitude = abs64(e);
+  int before = servo->state;
+  int may_step = cfg->step_mode == 0 ||
+                 (cfg->step_mode == 1 && before != KTM_STATE_LOCKED);
+  i128 limit = limit_of(cfg);
+  i128 integ;
+  i128 adj;
+  int64_t x = -e;
+  unsigned lock_needed = cfg->lock_count ? cfg->lock_count : 1;
+
+  servo->sample = e;
+  *clamped = 0;
+  *offset = 0;
+
+  if ((uint64_t)magnitude > cfg->step_threshold && may_step) {
+    *offset = x;
+    count(h, KTM_CNT_SERVO_STEPS);
+    servo->lock_count = 0;
+    servo->state = KTM_STATE_ACQUIRING;
+    return 1;
+  }
+
+  integ = (i128)servo->integ + ktm_scale((int)cfg->ki_mantissa, cfg->ki_shift, x);
+  if (integ < -limit || integ > limit) {
+    *clamped = 1;
+  }
+  integ = clamp64(integ, -limit, limit);
+  adj = integ + ktm_scale((int)cfg->kp_mantissa, cfg->kp_shift, x);
+  if (adj < -limit || adj > limit) {
+    *clamped = 1;
+  }
+  servo->integ = (int64_t)integ;
+  servo->adj = clamp64(adj, -limit, limit);
+  if (*clamped) {
+    count(h, KTM_CNT_FREQ_CLAMPS);
+  }
+
+  if ((uint64_t)magnitude < cfg->lock_threshold) {
+    servo->lock_count = servo->lock_count < 255 ? servo->lock_count + 1 : 255;
+  } else {
+    servo->lock_count = 0;
+  }
+  if (before == KTM_STATE_LOCKED) {
+    servo->state = (uint64_t)magnitude > cfg->unlock_threshold ?
+                   KTM_STATE_TRACKING : KTM_STATE_LOCKED;
+  } else {
+    servo->state = (unsigned)servo->lock_count >= lock_needed ?
+                   KTM_STATE_LOCKED : KTM_STATE_TRACKING;
+  }
+  return 0;
+}
+
+static int busy(const model_t *h, uint64_t m)
+{
+  return h->have_busy && m <= h->busy_until;
+}
+
+static void servo_take(model_t *h, int64_t e, uint64_t m)
+{
+  int clamped;
+  int64_t offset;
+  h->pending_step = servo_compute(h, &h->cfg, e, &offset, &clamped);
+  h->pending_offset = offset;
+  h->pending = 1;
+  h->sample_cycle = m;
+  h->have_busy = 1;
+  h->busy_until = m + KTM_SERVO_BUSY;
+  h->events |= KTM_EV_SAMPLE;
+}
+
+/* A sample that finds the servo busy waits for the end of the busy time */
+static void servo_offer(model_t *h, int64_t e, uint64_t m)
+{
+  if (busy(h, m) || h->held_count) {
+    if (h->held_count == HELD) {
+      fprintf(stderr, "ktm: more than %d samples held\n", HELD);
+      abort();
+    }
+    h->held[h->held_count++] = e;
+    h->events |= KTM_EV_SAMPLE_WAIT;
+    return;
+  }
+  servo_take(h, e, m);
+}
+
+/* Step or load command */
+static void servo_time_command(model_t *h)
+{
+  h->servo.lock_count = 0;
+  if (h->servo.state == KTM_STATE_LOCKED) {
+    h->servo.state = KTM_STATE_TRACKING;
+  }
+}
+
+/* Mode and limit changes act in the cycle after the configuration is in use */
+static void servo_config_effects(model_t *h)
+{
+  servo_t *servo = &h->servo;
+  int before = mode_class(h->cfg_prev2.servo_mode);
+  int after = mode_class(h->cfg_prev.servo_mode);
+  i128 limit = limit_of(&h->cfg_prev);
+  int64_t manual = manual_of(&h->cfg_prev);
+
+  if (before == after && limit_of(&h->cfg_prev2) == (uint64_t)limit) {
+    return;
+  }
+  if (before != after) {
+    if (after == CLASS_OFF) {
+      servo->state = KTM_STATE_OFF;
+      servo->integ = 0;
+      servo->adj = manual;
+      servo->lock_count = 0;
+    } else if (before == CLASS_OFF) {
+      servo->state = KTM_STATE_ACQUIRING;
+      servo->lock_count = 0;
+      servo->integ = manual;
+      servo->adj = manual;
+    } else {
+      servo->state = KTM_STATE_ACQUIRING;
+      servo->lock_count = 0;
+    }
+  }
+  servo->integ = clamp64(servo->integ, -limit, limit);
+  servo->adj = clamp64(servo->adj, -limit, limit);
+  h->adj_active = h->pending ? clamp64(h->adj_active, -limit, limit) : servo->adj;
+}
+
+static void holdover(model_t *h)
+{
+  h->servo.state = KTM_STATE_HOLDOVER;
+  h->servo.adj = h->servo.integ;
+  h->adj_active = h->servo.integ;
+  h->servo.lock_count = 0;
+}
+
+static int64_t adj_in_use(const model_t *h)
+{
+  if (mode_class(h->cfg_prev.servo_mode) == CLASS_OFF) {
+    return manual_of(&h->cfg_prev);
+  }
+  return h->adj_active;
+}
+
+int ktm_servo_sample(void *vh, long long e, long long *step_offset,
+                     int *state, int *lock_count, long long *integ,
+                     long long *adj, svBit *clamped)
+{
+  model_t *h = handle(vh);
+  int64_t offset;
+  int clamp_flag;
+  int stepped = servo_compute(h, &h->cfg, e, &offset, &clamp_flag);
+  if (!stepped) {
+    h->adj_active = h->servo.adj;
+  }
+  *step_offset = offset;
+  *state = h->servo.state;
+  *lock_count = h->servo.lock_count;
+  *integ = h->servo.integ;
+  *adj = h->servo.adj;
+  *clamped = (svBit)clamp_flag;
+  return stepped;
+}
+
+/* ===========================================================================
+ * 1PPS input and output
+ * ===========================================================================
+ */
+long long ktm_phase_error(unsigned long long raw_sec, int raw_ns,
+                          int raw_frac, int comp, long long steps,
+                          unsigned long long *comp_sec, int *comp_ns,
+                          int *comp_frac)
+{
+  uint64_t sec = raw_sec & SEC_MASK;
+  i128 sub = (i128)((uint32_t)raw_ns & 0x3FFFFFFF) * 65536 +
+             ((uint32_t)raw_frac & 0xFFFF) - comp + steps;
+  normalize(&sec, &sub, SEC_UNITS16);
+  *comp_sec = sec;
+  *comp_ns = (int)(sub >> 16);
+  *comp_frac = (int)(sub & 0xFFFF);
+  return sub < HALF_SEC16 ? (long long)sub : (long long)(sub - SEC_UNITS16);
+}
+
+unsigned long long ktm_pps_second(unsigned long long sec, int ns, int lead)
+{
+  uint64_t total = ((uint32_t)ns & 0x3FFFFFFF) + ((uint32_t)lead & 0x3FFFFFFF);
+  return (sec + total / NS_PER_SEC) & SEC_MASK;
+}
+
+svBit ktm_pps_level(int ns, int lead, int width)
+{
+  uint64_t total = ((uint32_t)ns & 0x3FFFFFFF) + ((uint32_t)lead & 0x3FFFFFFF);
+  return (svBit)(total % NS_PER_SEC < ((uint32_t)width & 0x3FFFFFFF));
+}
+
+static void pps_missing(model_t *h, uint64_t time_out)
+{
+  uint64_t timeout = (uint64_t)h->cfg.pps_timeout << 16;
+  if (time_out - h->missing_ref <= timeout) {
+    return;
+  }
+  count(h, KTM_CNT_PPS_MISSING);
+  h->missing_ref = time_out;
+  h->events |= KTM_EV_MISSING;
+  if (mode_class(h->cfg.servo_mode) == CLASS_PPS &&
+      h->servo.state != KTM_STATE_OFF) {
+    holdover(h);
+  }
+}
+
+static void pps_decide(model_t *h, uint64_t m)
+{
+  edge_t edge;
+  int64_t steps = 0;
+  int load = 0;
+  uint64_t j;
+  unsigned long long comp_sec;
+  int comp_ns;
+  int comp_frac;
+  int64_t e;
+  int accept;
+  int i;
+
+  if (h->flight_count == 0 || h->flight[0].c + 7 != m) {
+    return;
+  }
+  edge = h->flight[0];
+  for (i = 1; i < h->flight_count; i++) {
+    h->flight[i - 1] = h->flight[i];
+  }
+  h->flight_count--;
+
+  /* steps executed in j show in tod_o from j + 5 */
+  for (j = edge.c >= 4 ? edge.c - 4 : 0; j <= edge.c + 1; j++) {
+    const step_log_t *entry = &h->log[j % STEP_LOG];
+    if (entry->valid && entry->cycle == j) {
+      steps += entry->offset;
+      load |= entry->load;
+    }
+  }
+  e = ktm_phase_error(edge.raw_sec, (int)(edge.raw_sub >> 16),
+                      (int)(edge.raw_sub & 0xFFFF), edge.comp, steps,
+                      &comp_sec, &comp_ns, &comp_frac);
+
+  accept = !load;
+  if (h->have_last &&
+      (edge.c - h->c_last < KTM_PPS_MIN_GAP ||
+       edge.time_c - h->time_last < ((uint64_t)h->cfg.pps_holdoff << 16))) {
+    accept = 0;
+  }
+  if (h->servo.state == KTM_STATE_LOCKED &&
+      (uint64_t)abs64(e) > ((uint64_t)h->cfg.pps_window << 16)) {
+    accept = 0;
+  }
+
+  h->edge_raw_sec = edge.raw_sec;
+  h->edge_raw_sub = edge.raw_sub;
+  h->edge_comp_sec = comp_sec;
+  h->edge_comp_sub = (int64_t)comp_ns << 16 | comp_frac;
+  h->edge_e = e;
+  h->edge_accepted = accept;
+
+  if (!accept) {
+    count(h, KTM_CNT_PPS_REJECTED);
+    h->events |= KTM_EV_REJECTED;
+    return;
+  }
+  count(h, KTM_CNT_PPS_ACCEPTED);
+  h->events |= KTM_EV_ACCEPTED;
+  h->have_last = 1;
+  h->c_last = edge.c;
+  h->time_last = edge.time_c;
+  h->missing_ref = edge.time_c;
+  h->capture_sec = comp_sec;
+  h->capture_sub = h->edge_comp_sub;
+  if (mode_class(h->cfg.servo_mode) == CLASS_PPS) {
+    servo_offer(h, e, m);
+  }
+}
+
+static void pps_capture(model_t *h, uint64_t m, const tod_t *tod_out,
+                        uint64_t time_out)
+{
+  int i;
+  if (h->detect_count == 0 || h->detect[0] != m) {
+    return;
+  }
+  for (i = 1; i < h->detect_count; i++) {
+    h->detect[i - 1] = h->detect[i];
+  }
+  h->detect_count--;
+  if (h->flight_count == QUEUE) {
+    fprintf(stderr, "ktm: more than %d edges in flight\n", QUEUE);
+    abort();
+  }
+  h->flight[h->flight_count].c = m;
+  h->flight[h->flight_count].raw_sec = tod_out->sec;
+  h->flight[h->flight_count].raw_sub = sub16_of(tod_out);
+  h->flight[h->flight_count].time_c = time_out;
+  h->flight[h->flight_count].comp = h->cfg.pps_comp;
+  h->flight_count++;
+  h->events |= KTM_EV_CAPTURE;
+}
+
+static void pps_filter(model_t *h, uint64_t m, int level)
+{
+  int synchronized = h->sync1;
+  uint32_t width = h->cfg.pps_filter ? h->cfg.pps_filter : 1;
+  h->sync2 = synchronized;
+  h->sync1 = level;
+  if (synchronized) {
+    if (h->run < RUN_CAP) {
+      h->run++;
+    }
+    if (h->armed && !h->taken && h->run >= width) {
+      h->taken = 1;
+      if (h->detect_count == QUEUE) {
+        fprintf(stderr, "ktm: more than %d edges detected\n", QUEUE);
+        abort();
+      }
+      h->detect[h->detect_count++] = m + 2;
+    }
+    return;
+  }
+  if (h->armed && !h->taken && h->run > 0) {
+    count(h, KTM_CNT_PPS_GLITCHED);
+    h->events |= KTM_EV_GLITCH;
+  }
+  h->run = 0;
+  h->armed = 1;
+  h->taken = 0;
+}
+
+static void pps_out(model_t *h, const tod_t *tod_out)
+{
+  int ns = (int)(tod_out->sub >> 48);
+  int lead = (int)h->cfg_prev.pps_out_lead;
+  uint64_t usec = ktm_pps_second(tod_out->sec, ns, lead);
+  if (usec != h->prev_usec) {
+    h->enable = h->cfg_prev.pps_out_en;
+    h->events |= KTM_EV_BOUNDARY;
+  }
+  h->prev_usec = usec;
+  h->out_pps = h->enable && ktm_pps_level(ns, lead, (int)h->cfg_prev.pps_out_width);
+}
+
+/* ===========================================================================
+ * Cycle
+ * ===========================================================================
+ */
+static void set_outputs(model_t *h, const tod_t *tod_out, uint64_t time_out)
+{
+  h->out_sec = tod_out->sec;
+  h->out_ns = (int)(tod_out->sub >> 48);
+  h->out_frac = (int)(tod_out->sub >> 32) & 0xFFFF;
+  h->out_time = time_out;
+}
+
+static void outputs_of(const model_t *h, uint64_t m, tod_t *tod_out,
+                       uint64_t *time_out)
+{
+  if (m < KTM_OUT_LATENCY) {
+    tod_out->sec = 0;
+    tod_out->sub = 0;
+    *time_out = 0;
+    return;
+  }
+  *tod_out = tod_at(h, m - KTM_OUT_LATENCY);
+  *time_out = (uint64_t)(h->ring_bus[(m - KTM_OUT_LATENCY) % RING] >> 32);
+}
+
+static void run_cycle(model_t *h, int op, const uint32_t *arg, int level)
+{
+  uint64_t m = h->cycle;
+  tod_t tod_out;
+  uint64_t time_out;
+  int64_t adj;
+  int64_t slew = 0;
+  int64_t step = 0;
+  int stepped = 0;
+  int loaded = 0;
+  tod_t load_value = {0, 0};
+  u128 increment;
+
+  h->events = 0;
+  outputs_of(h, m, &tod_out, &time_out);
+  set_outputs(h, &tod_out, time_out);
+
+  /* servo effects of the configuration, then the adjustment in use */
+  servo_config_effects(h);
+  adj = adj_in_use(h);
+  if (h->pending && m >= h->sample_cycle + (uint64_t)h->delay) {
+    h->pending = 0;
+    h->adj_active = h->servo.adj;
+    if (h->pending_step) {
+      h->step_due = 1;
+      h->step_due_offset = h->pending_offset;
+    }
+  }
+
+  /* missing pulses, then the decisions of this cycle */
+  pps_missing(h, time_out);
+  pps_decide(h, m);
+  if (h->held_count && !busy(h, m)) {
+    int64_t e = h->held[0];
+    int i;
+    for (i = 1; i < h->held_count; i++) {
+      h->held[i - 1] = h->held[i];
+    }
+    h->held_count--;
+    servo_take(h, e, m);
+  }
+
+  /* command */
+  switch (op) {
+    case KTM_CMD_STEP:
+      step = sign_extend((uint64_t)(arg[1] & 0xFFFF) << 32 | arg[0], 48);
+      stepped = 1;
+      h->time_set = 1;
+      servo_time_command(h);
+      h->events |= KTM_EV_CMD_STEP;
+      break;
+    case KTM_CMD_LOAD:
+      load_value.sec = (uint64_t)(arg[3] & 0xFFFF) << 32 | arg[2];
+      load_value.sub = (u128)(arg[1] & 0x3FFFFFFF) << 48 | (u128)(arg[0] & 0xFFFF) << 32;
+      loaded = 1;
+      h->time_set = 1;
+      if (h->slew_left) {
+        h->events |= KTM_EV_SLEW_STOP;
+      }
+      h->slew_left = 0;
+      servo_time_command(h);
+      h->events |= KTM_EV_CMD_LOAD;
+      break;
+    case KTM_CMD_SLEW: {
+      int64_t delta = (int64_t)((uint64_t)arg[1] << 32 | arg[0]);
+      i128 quarter = (i128)(h->cfg.period >> 2);
+      if (arg[2] == 0) {
+        if (h->slew_left) {
+          h->events |= KTM_EV_SLEW_STOP;
+        }
+        h->slew_left = 0;
+      } else {
+        h->slew_delta = clamp64(delta, -quarter, quarter);
+        h->slew_left = arg[2];
+        h->events |= KTM_EV_SLEW_START;
+      }
+      break;
+    }
+    case KTM_CMD_CANCEL:
+      if (h->slew_left) {
+        h->events |= KTM_EV_SLEW_STOP;
+      }
+      h->slew_left = 0;
+      break;
+    case KTM_CMD_SAMPLE:
+      if (mode_class(h->cfg.servo_mode) == CLASS_SOFTWARE) {
+        servo_offer(h, sign_extend((uint64_t)(arg[1] & 0xFFFF) << 32 | arg[0], 48), m);
+      }
+      break;
+    default:
+      break;
+  }
+
+  /* a servo step gives way to a step or load command in its cycle */
+  if (h->step_due && !stepped && !loaded) {
+    step = h->step_due_offset;
+    stepped = 1;
+    h->step_due = 0;
+    h->time_set = 1;
+    h->events |= KTM_EV_SERVO_STEP;
+  }
+
+  if (h->slew_left) {
+    slew = h->slew_delta;
+    h->slew_left--;
+    if (!h->slew_left) {
+      h->events |= KTM_EV_SLEW_STOP;
+    }
+  }
+
+  /* advance */
+  increment = (u128)((i128)h->cfg.period + adj + slew);
+  h->out_inc = increment;
+  h->out_adj = adj;
+  h->out_slew = slew;
+  h->bus = (h->bus + h->cfg.period) & MASK96;
+  if (loaded) {
+    h->tod = load_value;
+    tod_add(&h->tod, 0);
+  } else {
+    tod_add(&h->tod, (i128)increment);
+  }
+  if (stepped) {
+    tod_add(&h->tod, (i128)step * ((i128)1 << 32));
+  }
+  h->log[m % STEP_LOG].cycle = m;
+  h->log[m % STEP_LOG].valid = stepped || loaded;
+  h->log[m % STEP_LOG].load = loaded;
+  h->log[m % STEP_LOG].offset = stepped ? step : 0;
+  h->ring_tod[(m + 1) % RING] = h->tod;
+  h->ring_bus[(m + 1) % RING] = h->bus;
+
+  /* 1PPS input and output */
+  pps_capture(h, m, &tod_out, time_out);
+  pps_filter(h, m, level);
+  pps_out(h, &tod_out);
+
+  if (h->clear_pending) {
+    memset(h->counters, 0, sizeof(h->counters));
+    h->clear_pending = 0;
+  }
+  h->cfg_prev2 = h->cfg_prev;
+  h->cfg_prev = h->cfg;
+  h->cycle = m + 1;
+  h->events_all |= h->events;
+}
+
+void ktm_cycle(void *vh, int cmd_op, int arg0, int arg1, int arg2, int arg3,
+               svBit pps_level)
+{
+  uint32_t arg[4];
+  arg[0] = (uint32_t)arg0;
+  arg[1] = (uint32_t)arg1;
+  arg[2] = (uint32_t)arg2;
+  arg[3] = (uint32_t)arg3;
+  run_cycle(handle(vh), cmd_op, arg, pps_level & 1);
+}
+
+/* ===========================================================================
+ * Idle runs
+ * ===========================================================================
+ */
+/* Cycles that can be run in closed form from here: nothing in flight, the
+ * 1PPS level settled and no filtered edge to come */
+static int steady(const model_t *h)
+{
+  if (h->pending || h->step_due || h->held_count || h->detect_count ||
+      h->flight_count || h->clear_pending || h->sync1 != h->sync2 ||
+      !cfg_equal(&h->cfg, &h->cfg_prev) || !cfg_equal(&h->cfg, &h->cfg_prev2)) {
+    return 0;
+  }
+  if (h->sync1) {
+    return !h->armed || h->taken;
+  }
+  return h->armed && h->run == 0;
+}
+
+static u128 bus_at(const model_t *h, uint64_t j)
+{
+  if (j <= h->cycle) {
+    return j + 4 < h->cycle ? 0 : h->ring_bus[j % RING];
+  }
+  return (h->bus + (u128)(j - h->cycle) * h->cfg.period) & MASK96;
+}
+
+static uint64_t time_out_at(const model_t *h, uint64_t n)
+{
+  return n < KTM_OUT_LATENCY ? 0 : (uint64_t)(bus_at(h, n - KTM_OUT_LATENCY) >> 32);
+}
+
+static int missing_fires(const model_t *h, uint64_t n)
+{
+  return time_out_at(h, n) - h->missing_ref > ((uint64_t)h->cfg.pps_timeout << 16);
+}
+
+/* Runs k idle cycles at once; the caller has checked that no missing pulse
+ * fires in them and that the slew covers them or is off */
+static void run_bulk(model_t *h, uint64_t k)
+{
+  uint64_t m = h->cycle;
+  int64_t adj = adj_in_use(h);
+  int64_t slew = h->slew_left ? h->slew_delta : 0;
+  u128 increment = (u128)((i128)h->cfg.period + adj + slew);
+  tod_t start = h->tod;
+  u128 bus = h->bus;
+  uint64_t i;
+  tod_t tod_out;
+  int ns;
+  uint64_t usec;
+
+  for (i = 0; i <= KTM_OUT_LATENCY + 1; i++) {
+    uint64_t j = m + k - i;
+    tod_t value = start;
+    tod_add(&value, (i128)(increment * (u128)(j - m)));
+    h->ring_tod[j % RING] = value;
+    h->ring_bus[j % RING] = (bus + (u128)(j - m) * h->cfg.period) & MASK96;
+  }
+  h->tod = h->ring_tod[(m + k) % RING];
+  h->bus = h->ring_bus[(m + k) % RING];
+
+  if (h->slew_left) {
+    h->slew_left -= k;
+    if (!h->slew_left) {
+      h->events_all |= KTM_EV_SLEW_STOP;
+    }
+  }
+  if (h->sync1) {
+    h->run = h->run + k > RUN_CAP ? RUN_CAP : h->run + (uint32_t)k;
+  }
+  h->cycle = m + k;
+
+  /* last cycle of the run: its tod_o gives the 1PPS output state */
+  tod_out = h->ring_tod[(m + k - 1 - KTM_OUT_LATENCY) % RING];
+  ns = (int)(tod_out.sub >> 48);
+  usec = ktm_pps_second(tod_out.sec, ns, (int)h->cfg.pps_out_lead);
+  if (usec != h->prev_usec) {
+    h->enable = h->cfg.pps_out_en;
+    h->events_all |= KTM_EV_BOUNDARY;
+  }
+  h->prev_usec = usec;
+}
+
+void ktm_run(void *vh, unsigned long long n)
+{
+  model_t *h = handle(vh);
+  uint32_t idle[4] = {0, 0, 0, 0};
+  while (n > 0) {
+    uint64_t chunk = n - 1;
+    if (chunk > BULK_MAX) {
+      chunk = BULK_MAX;
+    }
+    if (h->slew_left && chunk > h->slew_left) {
+      chunk = h->slew_left;
+    }
+    if (chunk >= 16 && h->cycle >= 8 && steady(h)) {
+      uint64_t low = h->cycle;
+      uint64_t high = h->cycle + chunk;
+      /* first cycle in [low, high) where a missing pulse fires, or high */
+      if (missing_fires(h, high - 1)) {
+        while (low < high) {
+          uint64_t mid = low + (high - low) / 2;
+          if (missing_fires(h, mid)) {
+            high = mid;
+          } else {
+            low = mid + 1;
+          }
+        }
+        chunk = high - h->cycle;
+      }
+      if (chunk >= 16) {
+        run_bulk(h, chunk - 8);
+        n -= chunk - 8;
+        continue;
+      }
+    }
+    run_cycle(h, KTM_CMD_NONE, idle, h->sync1);
+    n--;
+  }
+}
+
+/* ===========================================================================
+ * Getters
+ * ===========================================================================
+ */
+unsigned long long ktm_cycles(void *vh)
+{
+  return handle(vh)->cycle;
+}
+
+void ktm_outputs(void *vh, unsigned long long *sec, int *ns, int *frac,
+                 unsigned long long *time_value, svBit *pps)
+{
+  model_t *h = handle(vh);
+  *sec = h->out_sec;
+  *ns = h->out_ns;
+  *frac = h->out_frac;
+  *time_value = h->out_time;
+  *pps = (svBit)h->out_pps;
+}
+
+void ktm_tod(void *vh, unsigned long long *sec, int *ns,
+             unsigned long long *frac)
+{
+  model_t *h = handle(vh);
+  *sec = h->tod.sec;
+  *ns = (int)(h->tod.sub >> 48);
+  *frac = (unsigned long long)(h->tod.sub & 0xFFFFFFFFFFFFull);
+}
+
+void ktm_time_bus(void *vh, unsigned long long *upper, int *lower)
+{
+  model_t *h = handle(vh);
+  *upper = (unsigned long long)(h->bus >> 32);
+  *lower = (int)(uint32_t)h->bus;
+}
+
+void ktm_increment(void *vh, unsigned long long *low, int *high,
+                   long long *adj, long long *slew)
+{
+  model_t *h = handle(vh);
+  *low = (unsigned long long)h->out_inc;
+  *high = (int)(uint32_t)(h->out_inc >> 64);
+  *adj = h->out_adj;
+  *slew = h->out_slew;
+}
+
+int ktm_events(void *vh)
+{
+  return handle(vh)->events;
+}
+
+int ktm_events_all(void *vh)
+{
+  model_t *h = handle(vh);
+  int events = h->events_all;
+  h->events_all = 0;
+  return events;
+}
+
+void ktm_servo(void *vh, int *state, int *lock_count, long long *integ,
+               long long *adj, long long *sample, svBit *busy_now)
+{
+  model_t *h = handle(vh);
+  *state = h->servo.state;
+  *lock_count = h->servo.lock_count;
+  *integ = h->servo.integ;
+  *adj = mode_class(h->cfg_prev.servo_mode) == CLASS_OFF ? manual_of(&h->cfg_prev) :
+         h->servo.adj;
+  *sample = h->servo.sample;
+  *busy_now = (svBit)(busy(h, h->cycle) || h->pending || h->held_count);
+}
+
+int ktm_counter(void *vh, int index)
+{
+  model_t *h = handle(vh);
+  return index >= 0 && index < 6 ? (int)h->counters[index] : 0;
+}
+
+void ktm_clear_counters(void *vh)
+{
+  handle(vh)->clear_pending = 1;
+}
+
+svBit ktm_time_set(void *vh)
+{
+  return (svBit)handle(vh)->time_set;
+}
+
+void ktm_capture(void *vh, unsigned long long *sec, int *ns, int *frac)
+{
+  model_t *h = handle(vh);
+  *sec = h->capture_sec;
+  *ns = (int)(h->capture_sub >> 16);
+  *frac = (int)(h->capture_sub & 0xFFFF);
+}
+
+void ktm_last_edge(void *vh, unsigned long long *raw_sec, int *raw_ns,
+                   int *raw_frac, unsigned long long *comp_sec, int *comp_ns,
+                   int *comp_frac, long long *e, svBit *accepted)
+{
+  model_t *h = handle(vh);
+  *raw_sec = h->edge_raw_sec;
+  *raw_ns = (int)(h->edge_raw_sub >> 16);
+  *raw_frac = (int)(h->edge_raw_sub & 0xFFFF);
+  *comp_sec = h->edge_comp_sec;
+  *comp_ns = (int)(h->edge_comp_sub >> 16);
+  *comp_frac = (int)(h->edge_comp_sub & 0xFFFF);
+  *e = h->edge_e;
+  *accepted = (svBit)h->edge_accepted;
+}
