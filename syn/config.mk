@@ -35,6 +35,7 @@ export PLACE_DENSITY_LB_ADDON = 0.20
 # ============================================================================
 # The reset hook runs in every stage that times after the reset net has been
 # buffered, because the arc setting it makes is not written to the SDC.
+export RESET_PORTS           = rst_ni
 export PRE_CTS_TCL           = $(dir $(DESIGN_CONFIG))pnr_reset.tcl
 export PRE_GLOBAL_ROUTE_TCL  = $(dir $(DESIGN_CONFIG))pnr_reset.tcl
 export PRE_FINAL_REPORT_TCL  = $(dir $(DESIGN_CONFIG))pnr_reset.tcl

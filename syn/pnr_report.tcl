@@ -2,7 +2,7 @@
 # pnr_report.tcl : per-corner slack and routing figures
 # ============================================================================
 
-set report [open $::env(REPORTS_DIR)/6_kt_tc_figures.rpt w]
+set report [open $::env(REPORTS_DIR)/6_$::env(DESIGN_NICKNAME)_figures.rpt w]
 
 # Slack per corner
 foreach corner $::env(CORNERS) {
@@ -12,9 +12,10 @@ foreach corner $::env(CORNERS) {
   }
 }
 
-# Reset paths
-# A count of zero means the cut of rst_ni or the clear arcs did not reach
-# this stage.
+# Reset paths per reset port
+# A count of zero means the cut of that port or the clear arcs did not reach
+# this stage. A pin named by a -to exception can end two paths, its recovery
+# check and the exception's own endpoint, so endpoints are counted once.
 proc worst_of { paths } {
   set worst 1e30
   foreach path $paths {
@@ -23,14 +24,24 @@ proc worst_of { paths } {
   return $worst
 }
 
+proc endpoint_count { paths } {
+  set endpoints [dict create]
+  foreach path $paths {
+    dict set endpoints [get_full_name [get_property $path endpoint]] 1
+  }
+  return [dict size $endpoints]
+}
+
 set async_pins [all_registers -async_pins]
-foreach {name side pins} [list \
-  reset_recovery max $async_pins \
-  reset_removal  min $async_pins \
-  reset_output   max [all_outputs]] {
-  set paths [find_timing_paths -from [get_ports rst_ni] -to $pins -path_delay $side \
-               -group_path_count 100000 -endpoint_path_count 1]
-  puts $report [format "%s %d %.2f" $name [llength $paths] [worst_of $paths]]
+foreach port $::env(RESET_PORTS) {
+  foreach {name side pins} [list \
+    reset_recovery max $async_pins \
+    reset_removal  min $async_pins \
+    reset_output   max [all_outputs]] {
+    set paths [find_timing_paths -from [get_ports $port] -to $pins -path_delay $side \
+                 -group_path_count 100000 -endpoint_path_count 1]
+    puts $report [format "%s %s %d %.2f" $name $port [endpoint_count $paths] [worst_of $paths]]
+  }
 }
 
 # Routing
