@@ -251,6 +251,22 @@ module kt_tod_counter
   end
 
   // ==========================================================================
+  // First cycle
+  // ==========================================================================
+  // The first edge out of reset also takes the inputs of the last reset
+  // cycle. The period, the adjustment and servo steps are held at zero until
+  // then, or both times would start one increment ahead.
+  logic running_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      running_q <= 1'b0;
+    end else begin
+      running_q <= 1'b1;
+    end
+  end
+
+  // ==========================================================================
   // Steps and loads
   // ==========================================================================
   // A servo step that meets a step or load command waits one cycle. The
@@ -263,7 +279,7 @@ module kt_tod_counter
   kt_tod_step_t                    step;
   logic                            time_set_q;
 
-  assign servo_step   = servo_wait_q || servo_step_i.valid;
+  assign servo_step   = servo_wait_q || (servo_step_i.valid && running_q);
   assign servo_offset = servo_wait_q ? servo_wait_offset_q : servo_step_i.offset;
   assign servo_defer  = servo_step && (cmd_step || cmd_load);
 
@@ -298,11 +314,17 @@ module kt_tod_counter
   // ==========================================================================
   // Accumulators
   // ==========================================================================
+  logic        [KT_TOD_PERIOD_W-1:0] accum_period;
+  logic signed [   KT_TOD_ADJ_W-1:0] accum_adj;
+
+  assign accum_period = running_q ? cfg_q.period : '0;
+  assign accum_adj    = running_q ? adj_i : '0;
+
   kt_tod_accum u_accum (
     .clk_i      (clk_i),
     .rst_ni     (rst_ni),
-    .period_i   (cfg_q.period),
-    .adj_i      (adj_i),
+    .period_i   (accum_period),
+    .adj_i      (accum_adj),
     .slew_i     (slew),
     .step_i     (step),
     .load_i     (cmd_load),
