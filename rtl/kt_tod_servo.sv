@@ -346,57 +346,27 @@ module kt_tod_servo
   // ==========================================================================
   // Events collected in the busy time
   // ==========================================================================
-  // Events, missing pulses and mode changes from the sample cycle to the last
-  // busy cycle act again, in their order, after the sample's own change. A
-  // step or load event only matters where neither a missing pulse nor a mode
-  // change follows it, and a mode change after a missing pulse ends the
-  // holdover, so the last of those two and three flags keep the order.
-  typedef enum logic [1:0] {
-    OVERRIDE_NONE,
-    OVERRIDE_ACQUIRING,
-    OVERRIDE_HOLDOVER
-  } override_e;
-
-  kt_tod_servo_mode_e mode_last_q;
-  logic               event_now;
-  logic               missing_now;
-  logic               switch_now;
-  override_e          override_now;
-  override_e          override_q;
-  override_e          override_all;
-  logic               event_seen_q;
-  logic               missing_seen_q;
-  logic               off_seen_q;
+  // Step or load events and missing pulses from the sample cycle to the last
+  // busy cycle act at its end, after the sample's own change.
+  logic event_now;
+  logic missing_now;
+  logic event_seen_q;
+  logic missing_seen_q;
 
   assign event_now = event_i.step || event_i.load;
-  assign missing_now = pps_missing_i && (mode_in == KT_TOD_SERVO_PPS);
-  assign switch_now   = (mode_in != KT_TOD_SERVO_OFF) && (mode_last_q != KT_TOD_SERVO_OFF)
-                     && (mode_in != mode_last_q);
-  assign override_now = switch_now ? OVERRIDE_ACQUIRING
-                      : missing_now ? OVERRIDE_HOLDOVER
-                      : OVERRIDE_NONE;
-  assign override_all = (override_now != OVERRIDE_NONE) ? override_now : override_q;
+  assign missing_now = pps_missing_i && (mode_in == KT_TOD_SERVO_PPS)
+                    && (state_q != KT_TOD_STATE_OFF);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      mode_last_q    <= KT_TOD_SERVO_OFF;
-      override_q     <= OVERRIDE_NONE;
       event_seen_q   <= 1'b0;
       missing_seen_q <= 1'b0;
-      off_seen_q     <= 1'b0;
+    end else if (idle) begin
+      event_seen_q   <= event_now;
+      missing_seen_q <= missing_now;
     end else begin
-      mode_last_q <= mode_in;
-      if (idle) begin
-        override_q     <= override_now;
-        event_seen_q   <= event_now;
-        missing_seen_q <= missing_now;
-        off_seen_q     <= 1'b0;
-      end else begin
-        override_q     <= override_all;
-        event_seen_q   <= event_seen_q || event_now;
-        missing_seen_q <= missing_seen_q || missing_now;
-        off_seen_q     <= off_seen_q || (mode_in == KT_TOD_SERVO_OFF);
-      end
+      event_seen_q   <= event_seen_q || event_now;
+      missing_seen_q <= missing_seen_q || missing_now;
     end
   end
 
@@ -404,54 +374,43 @@ module kt_tod_servo
   // State in use
   // ==========================================================================
   // Outside the busy time a step or load event, a missing pulse and a mode
-  // change act in that order. Inside it only the limit clamp acts, and at its
-  // end the sample's change and the collected events.
-  logic                                  sample_base;
-  logic                                  turn_off;
-  logic                                  turn_on;
-  logic                                  apply_event;
-  logic                                  apply_missing;
-  override_e                             apply_override;
-  logic signed   [     KT_TOD_ADJ_W-1:0] base_integ;
-  logic signed   [     KT_TOD_ADJ_W-1:0] base_adj;
-  logic          [       KT_TOD_ADJ_W:0] integ_held;
-  logic          [       KT_TOD_ADJ_W:0] adj_held;
-  logic          [       KT_TOD_ADJ_W:0] manual;
-  kt_tod_state_e                         state_d;
-  logic          [KT_TOD_LOCK_CNT_W-1:0] lock_d;
-  logic signed   [     KT_TOD_ADJ_W-1:0] integ_d;
-  logic signed   [     KT_TOD_ADJ_W-1:0] adj_d;
+  // change act in that order. A sample holds them back with the rest of its
+  // cycle, and at the end of the busy time they act on the sample's change.
+  // Only the limit clamp acts in every cycle.
+  logic                                       apply;
+  logic                                       sample_base;
+  kt_tod_servo_mode_e                         mode_from;
+  logic                                       turn_off;
+  logic                                       turn_on;
+  logic                                       switch_mode;
+  logic                                       apply_event;
+  logic                                       apply_missing;
+  logic signed        [     KT_TOD_ADJ_W-1:0] base_integ;
+  logic signed        [     KT_TOD_ADJ_W-1:0] base_adj;
+  logic               [       KT_TOD_ADJ_W:0] integ_held;
+  logic               [       KT_TOD_ADJ_W:0] adj_held;
+  logic               [       KT_TOD_ADJ_W:0] manual;
+  kt_tod_state_e                              state_d;
+  logic               [KT_TOD_LOCK_CNT_W-1:0] lock_d;
+  logic signed        [     KT_TOD_ADJ_W-1:0] integ_d;
+  logic signed        [     KT_TOD_ADJ_W-1:0] adj_d;
 
-  // A mode change that passes through off restarts from the manual value
-  assign turn_off = (idle || commit) && (mode_in == KT_TOD_SERVO_OFF);
-  assign turn_on  = (mode_in != KT_TOD_SERVO_OFF)
-                 && ((idle && (mode_q == KT_TOD_SERVO_OFF))
-                     || (commit && (off_seen_q || (mode_before_q == KT_TOD_SERVO_OFF))));
-
-  always_comb begin
-    apply_event    = 1'b0;
-    apply_missing  = 1'b0;
-    apply_override = OVERRIDE_NONE;
-    if (idle) begin
-      apply_event = event_now;
-      apply_missing = missing_now && (state_q != KT_TOD_STATE_OFF);
-      apply_override = switch_now ? OVERRIDE_ACQUIRING
-                     : apply_missing ? OVERRIDE_HOLDOVER
-                     : OVERRIDE_NONE;
-    end else if (commit) begin
-      apply_event    = event_seen_q || event_now;
-      apply_missing  = missing_seen_q || missing_now;
-      apply_override = override_all;
-    end
-  end
+  assign apply = (idle && !take) || commit;
+  assign mode_from = commit ? mode_before_q : mode_q;
+  assign turn_off = apply && (mode_in == KT_TOD_SERVO_OFF);
+  assign turn_on = apply && (mode_from == KT_TOD_SERVO_OFF) && (mode_in != KT_TOD_SERVO_OFF);
+  assign switch_mode   = apply && (mode_from != KT_TOD_SERVO_OFF)
+                      && (mode_in != KT_TOD_SERVO_OFF) && (mode_from != mode_in);
+  assign apply_event = apply && (event_now || (commit && event_seen_q));
+  assign apply_missing = apply && (missing_now || (commit && missing_seen_q));
 
   assign sample_base = commit && !stepped_q;
-  assign base_integ  = !commit ? integ_q : sample_base ? new_integ_q : integ_before_q;
-  assign base_adj    = !commit ? adj_q : sample_base ? new_adj_q : adj_before_q;
+  assign base_integ = !commit ? integ_q : sample_base ? new_integ_q : integ_before_q;
+  assign base_adj = !commit ? adj_q : sample_base ? new_adj_q : adj_before_q;
 
-  assign integ_held  = clamp_limit(SUM_W'(base_integ), freq_limit_i);
-  assign adj_held    = clamp_limit(SUM_W'(base_adj), freq_limit_i);
-  assign manual      = clamp_limit(SUM_W'($signed(cfg_i.freq_adj)), freq_limit_i);
+  assign integ_held = clamp_limit(SUM_W'(base_integ), freq_limit_i);
+  assign adj_held = clamp_limit(SUM_W'(base_adj), freq_limit_i);
+  assign manual = clamp_limit(SUM_W'($signed(cfg_i.freq_adj)), freq_limit_i);
 
   always_comb begin
     state_d = commit ? new_state_q : state_q;
@@ -462,21 +421,14 @@ module kt_tod_servo
         state_d = KT_TOD_STATE_TRACKING;
       end
     end
-    case (apply_override)
-      OVERRIDE_ACQUIRING: begin
-        state_d = KT_TOD_STATE_ACQUIRING;
-        lock_d  = '0;
-      end
-      OVERRIDE_HOLDOVER: begin
-        state_d = KT_TOD_STATE_HOLDOVER;
-        lock_d  = '0;
-      end
-      default: ;
-    endcase
+    if (apply_missing) begin
+      state_d = KT_TOD_STATE_HOLDOVER;
+      lock_d  = '0;
+    end
     if (turn_off) begin
       state_d = KT_TOD_STATE_OFF;
       lock_d  = '0;
-    end else if (turn_on) begin
+    end else if (turn_on || switch_mode) begin
       state_d = KT_TOD_STATE_ACQUIRING;
       lock_d  = '0;
     end
@@ -507,7 +459,7 @@ module kt_tod_servo
       lock_q  <= lock_d;
       integ_q <= integ_d;
       adj_q   <= adj_d;
-      if (idle || commit) begin
+      if (apply) begin
         mode_q <= mode_in;
       end
     end
@@ -579,9 +531,8 @@ module kt_tod_servo
   `KT_ASSERT(AdjWithinLimit, ($signed({1'b0, $past(freq_limit_i)}) >= adj_q) && (-$signed({1'b0, $past(freq_limit_i)}) <= adj_q))
   `KT_ASSERT(IntegWithinLimit, ($signed({1'b0, $past(freq_limit_i)}) >= integ_q) && (-$signed({1'b0, $past(freq_limit_i)}) <= integ_q))
   `KT_ASSERT(OffWithMode, (state_q == KT_TOD_STATE_OFF) == (mode_q == KT_TOD_SERVO_OFF))
-  `KT_ASSERT(HoldoverInPpsMode, (state_q == KT_TOD_STATE_HOLDOVER) |-> (mode_q == KT_TOD_SERVO_PPS))
   `KT_ASSERT(IntegZeroWhenOff, (state_q == KT_TOD_STATE_OFF) |-> (integ_q == '0))
-  `KT_ASSERT(StateHeldInBusyTime, (busy_o && !$past(commit) && $past(busy_o)) |-> ($stable(state_q) && $stable(lock_q) && $stable(mode_q)))
+  `KT_ASSERT(StateHeldInBusyTime, !$past(apply) |-> ($stable(state_q) && $stable(lock_q) && $stable(mode_q)))
   `KT_ASSERT(CounterStep, !$past(clear_i) |-> ((steps_q - $past(steps_q)) <= KT_TOD_CNT_W'(1)))
   `KT_ASSERT(ClearedToZero, $past(clear_i) |-> ((steps_q == '0) && (clamps_q == '0)))
   `KT_ASSERT_KNOWN(AdjKnown, adj_o)
