@@ -1969,8 +1969,11 @@ time of day stays above half the period and the time of day never runs
 backwards except by a step or a load. The adjustment follows a new limit one
 cycle late (section 27.5), so in the first cycle after a cut of the period the
 increment can be smaller, and after a cut to below a quarter of the
-adjustment, negative. Software lowers the limit or stops the servo before it
-cuts the period by that much. Because the increment is less than
+adjustment, negative. A slew delta is not clamped again when the period
+changes during the slew, so its remaining cycles can also have a small or
+negative increment. A negative increment is applied with the borrow rule of a
+step (section 26.2). Software lowers the limit, stops the servo or cancels the
+slew before it cuts the period by that much. Because the increment is less than
 2\ :sup:`21` ns, the nanoseconds wrap at most once per cycle.
 
 25.3 Output latency

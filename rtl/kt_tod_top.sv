@@ -265,7 +265,8 @@ module kt_tod_top
   `KT_ASSERT(TimeAdvances,
              ($past(time_o) != '0) && (time_o != '0)
              |-> ((time_o - $past(time_o))
-                  - $past(cfg_use.period[KT_TOD_PERIOD_W-1:KT_TOD_LOW_W], KT_TOD_OUT_LATENCY + 1))
+                  - KT_TOD_TIME_W'($past(cfg_use.period[KT_TOD_PERIOD_W-1:KT_TOD_LOW_W],
+                                        KT_TOD_OUT_LATENCY + 1)))
                  inside {'0, 1})
 
   // Time of day in range
