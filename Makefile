@@ -28,6 +28,12 @@ PTS_RTL_LIST := $(RTL_DIR)/kt_pts.f
 PTS_SOURCES  := $(addprefix $(RTL_DIR)/,$(filter %.sv %.v,$(file < $(PTS_RTL_LIST))))
 PTS_SDC      := syn/kt_pts.sdc
 
+# Time-of-day counter
+TOD_TOP      := kt_tod_top
+TOD_RTL_LIST := $(RTL_DIR)/kt_tod.f
+TOD_SOURCES  := $(addprefix $(RTL_DIR)/,$(filter %.sv %.v,$(file < $(TOD_RTL_LIST))))
+TOD_SDC      := syn/kt_tod.sdc
+
 # ASAP7 slow corner: RVT cells, SS, NLDM
 FLOW_HOME    ?= /opt/orfs/flow
 LIB_DIR      := $(FLOW_HOME)/platforms/asap7/lib/NLDM
@@ -56,7 +62,8 @@ CELL_MODELS  := $(addprefix $(CELL_DIR)/,                     \
 # ============================================================================
 UNITS        := $(patsubst dv/unit/%/,%,$(sort $(wildcard dv/unit/*/)))
 PTS_UNITS    := $(filter kt_pts_% kt_cdc_%,$(UNITS))
-TC_UNITS     := $(filter-out $(PTS_UNITS),$(UNITS))
+TOD_UNITS    := $(filter kt_tod_%,$(UNITS))
+TC_UNITS     := $(filter-out $(PTS_UNITS) $(TOD_UNITS),$(UNITS))
 TB_LIST      := dv/tb/tb.f
 TB_TOP       := tb_top
 TEST_LIST    := dv/tb/tests.txt
@@ -165,10 +172,13 @@ lint:
 	slang -Werror -F $(RTL_LIST) --top $(TOP)
 	verilator --lint-only -Wall $(LINT_WAIVERS) -F $(PTS_RTL_LIST) --top-module $(PTS_TOP)
 	slang -Werror -F $(PTS_RTL_LIST) --top $(PTS_TOP)
+	verilator --lint-only -Wall $(LINT_WAIVERS) -F $(TOD_RTL_LIST) --top-module $(TOD_TOP)
+	slang -Werror -F $(TOD_RTL_LIST) --top $(TOD_TOP)
 
 elab:
 	$(call elab_check,$(TOP),$(RTL_LIST))
 	$(call elab_check,$(PTS_TOP),$(PTS_RTL_LIST))
+	$(call elab_check,$(TOD_TOP),$(TOD_RTL_LIST))
 
 # ============================================================================
 # Tests
@@ -309,6 +319,13 @@ PTS_SYNTH_DIR := $(BUILD)/synth-pts
 .PHONY: synth-pts
 synth-pts:
 	@$(call synth_block,synth-pts,$(PTS_TOP),$(PTS_SDC),$(PTS_SYNTH_DIR),$(PTS_RTL_LIST),$(PTS_SOURCES),tx_rst_ni rx_rst_ni prst_ni)
+
+# The time-of-day counter, both clocks at 2.56 ns
+TOD_SYNTH_DIR := $(BUILD)/synth-tod
+
+.PHONY: synth-tod
+synth-tod:
+	@$(call synth_block,synth-tod,$(TOD_TOP),$(TOD_SDC),$(TOD_SYNTH_DIR),$(TOD_RTL_LIST),$(TOD_SOURCES),rst_ni prst_ni)
 
 # ============================================================================
 # Gate-level simulation
