@@ -39,7 +39,7 @@ module kt_tod_pps_in
 
   // Edge pipeline: capture in cycle c, slot written at the end of c + 1,
   // final value formed in c + 6 and the edge decided in d = c + 7
-  localparam int unsigned DECIDE_DELAY = 7;
+  localparam int unsigned DECIDE_DELAY = KT_TOD_PPS_DECIDE_DELAY;
   localparam int unsigned TAG_DEPTH    = 5;
   localparam int unsigned NUM_SLOTS    = 3;
   localparam int unsigned SLOT_W       = $clog2(NUM_SLOTS);
@@ -298,17 +298,19 @@ module kt_tod_pps_in
   end
 
   always_ff @(posedge clk_i) begin
-    if (comp_valid_q) begin
-      slot_q[slot_next_q] <= '{
-          point: sub_points(comp_q, comp_sum_q),
-          time_bus: comp_time_q,
-          hold_ns:
-          hold_check_q
-          && (
-          hold_diff_q < KT_TOD_TIME_W'({holdoff_q, {KT_TOD_OFRAC_W{1'b0}}})
-          ),
-          window: window_q
-      };
+    for (int i = 0; i < NUM_SLOTS; i++) begin
+      if (comp_valid_q && (slot_next_q == SLOT_W'(i))) begin
+        slot_q[i] <= '{
+            point: sub_points(comp_q, comp_sum_q),
+            time_bus: comp_time_q,
+            hold_ns:
+            hold_check_q
+            && (
+            hold_diff_q < KT_TOD_TIME_W'({holdoff_q, {KT_TOD_OFRAC_W{1'b0}}})
+            ),
+            window: window_q
+        };
+      end
     end
   end
 
@@ -324,7 +326,14 @@ module kt_tod_pps_in
   logic signed [         XS_W-1:0] window_low_q;
   logic signed [         XS_W-1:0] window_high_q;
 
-  assign slot_out = slot_q[tag_q[TAG_DEPTH-1].slot];
+  always_comb begin
+    slot_out = slot_q[0];
+    for (int i = 1; i < NUM_SLOTS; i++) begin
+      if (tag_q[TAG_DEPTH-1].slot == SLOT_W'(i)) begin
+        slot_out = slot_q[i];
+      end
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
