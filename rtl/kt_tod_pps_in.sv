@@ -104,17 +104,21 @@ module kt_tod_pps_in
     return result;
   endfunction
 
+  // The seconds of both outcomes are formed beside the fraction sums, so the
+  // borrow or carry only selects.
   function automatic point_t sub_points(input point_t minuend, input point_t subtrahend);
     logic signed [        XS_W-1:0] diff;
     logic        [         X_W-1:0] diff_low;
     logic        [KT_TOD_SEC_W-1:0] sec;
+    logic        [KT_TOD_SEC_W-1:0] sec_low;
     point_t                         result;
     diff     = XS_W'(minuend.x) - XS_W'(subtrahend.x);
     diff_low = X_W'(XS_W'(minuend.x) - XS_W'(subtrahend.x) + SECOND);
     sec      = minuend.sec - subtrahend.sec;
+    sec_low  = minuend.sec + ~subtrahend.sec;
     if (diff[XS_W-1]) begin
       result.x   = diff_low;
-      result.sec = sec - KT_TOD_SEC_W'(1);
+      result.sec = sec_low;
     end else begin
       result.x   = diff[X_W-1:0];
       result.sec = sec;
@@ -126,13 +130,15 @@ module kt_tod_pps_in
     logic        [         X_W-1:0] sum;
     logic signed [        XS_W-1:0] sum_high;
     logic        [KT_TOD_SEC_W-1:0] sec;
+    logic        [KT_TOD_SEC_W-1:0] sec_high;
     point_t                         result;
     sum      = augend.x + addend.x;
     sum_high = XS_W'(augend.x) + XS_W'(addend.x) - SECOND;
     sec      = augend.sec + addend.sec;
+    sec_high = augend.sec + addend.sec + KT_TOD_SEC_W'(1);
     if (!sum_high[XS_W-1]) begin
       result.x   = sum_high[X_W-1:0];
-      result.sec = sec + KT_TOD_SEC_W'(1);
+      result.sec = sec_high;
     end else begin
       result.x   = sum;
       result.sec = sec;
@@ -317,7 +323,10 @@ module kt_tod_pps_in
   // ==========================================================================
   // Final capture
   // ==========================================================================
+  // The slot is read a cycle ahead of the final sum, so the sum starts from
+  // a flop.
   slot_t                           slot_out;
+  slot_t                           slot_read_q;
   logic                            final_valid_q;
   point_t                          final_q;
   logic        [KT_TOD_TIME_W-1:0] final_time_q;
@@ -329,9 +338,15 @@ module kt_tod_pps_in
   always_comb begin
     slot_out = slot_q[0];
     for (int i = 1; i < NUM_SLOTS; i++) begin
-      if (tag_q[TAG_DEPTH-1].slot == SLOT_W'(i)) begin
+      if (tag_q[TAG_DEPTH-2].slot == SLOT_W'(i)) begin
         slot_out = slot_q[i];
       end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (tag_q[TAG_DEPTH-2].valid) begin
+      slot_read_q <= slot_out;
     end
   end
 
@@ -345,12 +360,12 @@ module kt_tod_pps_in
 
   always_ff @(posedge clk_i) begin
     if (tag_q[TAG_DEPTH-1].valid) begin
-      final_q       <= add_points(slot_out.point, step_sum_q);
-      final_time_q  <= slot_out.time_bus;
-      final_hold_q  <= slot_out.hold_ns;
+      final_q       <= add_points(slot_read_q.point, step_sum_q);
+      final_time_q  <= slot_read_q.time_bus;
+      final_hold_q  <= slot_read_q.hold_ns;
       final_load_q  <= (since_load_q <= LOAD_WINDOW);
-      window_low_q  <= XS_W'(slot_out.window) <<< KT_TOD_OFRAC_W;
-      window_high_q <= SECOND - (XS_W'(slot_out.window) <<< KT_TOD_OFRAC_W);
+      window_low_q  <= XS_W'(slot_read_q.window) <<< KT_TOD_OFRAC_W;
+      window_high_q <= SECOND - (XS_W'(slot_read_q.window) <<< KT_TOD_OFRAC_W);
     end
   end
 
