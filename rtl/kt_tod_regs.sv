@@ -41,7 +41,7 @@ module kt_tod_regs
   localparam int unsigned GAIN_W       = $bits(kt_tod_gain_t);
 
   // The configuration in use reads in the page above the registers
-  localparam int unsigned PAGE_LSB     = 8;
+  localparam int unsigned PAGE_LSB     = 9;
   localparam int unsigned PAGE_W       = KT_TOD_APB_AW - PAGE_LSB;
   localparam logic [PAGE_W-1:0] REG_PAGE    = '0;
   localparam logic [PAGE_W-1:0] IN_USE_PAGE = KT_TOD_REG_IN_USE_BASE[KT_TOD_APB_AW-1:PAGE_LSB];
@@ -261,7 +261,7 @@ module kt_tod_regs
   logic                                          same_clears;
   logic           [    NUM_COUNTERS-1:0]         count_event;
   logic                                          state_event;
-  logic           [         STALL_W-1:0]         stall_count_d;
+  logic           [         STALL_W-1:0]         stall_count;
   logic           [         STALL_W-1:0]         stall_count_q;
   logic                                          stalled;
   logic                                          stalled_q;
@@ -597,26 +597,23 @@ module kt_tod_regs
   // ==========================================================================
   // Mirror stall
   // ==========================================================================
-  always_comb begin
-    stall_count_d = stall_count_q;
-    if (status_update_i) begin
-      stall_count_d = '0;
-    end else if (stall_count_q != STALL_MAX) begin
-      stall_count_d = stall_count_q + STALL_W'(1);
-    end
-  end
+  // The count is 0 in the cycle a copy lands
+  assign stall_count = status_update_i ? '0 : stall_count_q;
+  assign stalled     = (stall_count > STALL_W'(timeout_q));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       stall_count_q <= '0;
       stalled_q     <= 1'b0;
     end else begin
-      stall_count_q <= stall_count_d;
-      stalled_q     <= stalled;
+      if (stall_count != STALL_MAX) begin
+        stall_count_q <= stall_count + STALL_W'(1);
+      end else begin
+        stall_count_q <= stall_count;
+      end
+      stalled_q <= stalled;
     end
   end
-
-  assign stalled = (stall_count_q > STALL_W'(timeout_q));
 
   // ==========================================================================
   // Status levels
@@ -723,21 +720,24 @@ module kt_tod_regs
 
   // Configuration changes only on a write, and a clear moves its number by one
   `KT_ASSERT(CfgOnWrite, $changed({apply_q, cfg_q, clear_seq_q}) |-> $past(write_done))
-  `KT_ASSERT(ClearStep, $changed(clear_seq_q) |-> clear_seq_q == $past(clear_seq_q) + KT_TOD_SEQ_W'(1))
+  `KT_ASSERT(ClearStep,
+             $changed(clear_seq_q) |-> clear_seq_q == $past(clear_seq_q) + KT_TOD_SEQ_W'(1))
 
   // A command write is answered with an error or taken, never both
   `KT_ASSERT(CmdOnlyOnWrite, $changed(cmd) |-> $past(cmd_write && !slverr_q))
-  `KT_ASSERT(CmdErrorOnRefuse, $past(capture && apb_pwrite_i && cmd_addr && cmd_refuse) |-> apb_pslverr_o)
+  `KT_ASSERT(CmdErrorOnRefuse,
+             $past(capture && apb_pwrite_i && cmd_addr && cmd_refuse) |-> apb_pslverr_o)
 
   // Events are sticky until a write-1 clear, and a set always lands
   `KT_ASSERT(EventSticky, ($past(int_status_q) & ~int_status_q & ~$past(int_clear)) == '0)
   `KT_ASSERT(EventSetWins, ($past(int_set) & ~int_status_q) == '0)
 
   // A copy that follows no valid copy raises no copy event
-  `KT_ASSERT(FirstCopyQuiet, status_update_i && !valid_before_q |-> !state_event && count_event == '0)
+  `KT_ASSERT(FirstCopyQuiet,
+             status_update_i && !valid_before_q |-> !state_event && count_event == '0)
 
   // Stall count restarts on every copy
-  `KT_ASSERT(StallRestart, $past(status_update_i) |-> stall_count_q == '0)
+  `KT_ASSERT(StallRestart, $past(status_update_i) |-> stall_count_q == STALL_W'(1))
 
   // The holding registers move only on a read of their first word
   `KT_ASSERT(HoldTodOnRead, $changed(hold_q.tod) |-> $past(hold_tod_load))

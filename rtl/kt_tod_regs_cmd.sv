@@ -206,7 +206,7 @@ module kt_tod_regs_cmd
   `KT_COVER(Accepted, accept)
   `KT_COVER(Refused, error)
   `KT_COVER(Dropped, drop)
-  `KT_COVER(AcceptedThenDropped, accept ##1 drop)
+  `KT_COVER(AcceptedThenDropped, $past(accept) && drop)
   `KT_COVER(ExecutedThenDropped, pending_q && done && drop)
   `KT_COVER(StaleCopy, stale_q && valid_before_q && time_out_of_reset_i && status_valid_i)
   // verilog_format: on
