@@ -303,17 +303,18 @@ module kt_tod_pps_in
     end
   end
 
+  logic held_by_time;
+
+  assign held_by_time = hold_check_q
+                     && (hold_diff_q < KT_TOD_TIME_W'({holdoff_q, {KT_TOD_OFRAC_W{1'b0}}}));
+
   always_ff @(posedge clk_i) begin
     for (int i = 0; i < NUM_SLOTS; i++) begin
       if (comp_valid_q && (slot_next_q == SLOT_W'(i))) begin
         slot_q[i] <= '{
             point: sub_points(comp_q, comp_sum_q),
             time_bus: comp_time_q,
-            hold_ns:
-            hold_check_q
-            && (
-            hold_diff_q < KT_TOD_TIME_W'({holdoff_q, {KT_TOD_OFRAC_W{1'b0}}})
-            ),
+            hold_ns: held_by_time,
             window: window_q
         };
       end
