@@ -480,6 +480,9 @@ module tb_kt_tod_servo;
   // ==========================================================================
   profile_t profile;
 
+  // Draw of a case statement, kept outside the case expression
+  int unsigned choice;
+
   function automatic bit chance(input int unsigned per_mille);
     return random_below(1000) < per_mille;
   endfunction
@@ -495,17 +498,15 @@ module tb_kt_tod_servo;
 
   function automatic kt_tod_gain_t random_gain();
     kt_tod_gain_t gain;
-    case (random_below(
-        6
-    ))
+    choice = random_below(6);
+    case (choice)
       0:       gain.mantissa = 16'hFFFF;
       1:       gain.mantissa = 16'd0;
       2:       gain.mantissa = 16'd1;
       default: gain.mantissa = 16'(random_bits(16));
     endcase
-    case (random_below(
-        8
-    ))
+    choice = random_below(8);
+    case (choice)
       0:       gain.shift = -6'sd32;
       1:       gain.shift = 6'sd31;
       2:       gain.shift = -6'sd1;
@@ -521,9 +522,8 @@ module tb_kt_tod_servo;
   endfunction
 
   function automatic logic [KT_TOD_LIMIT_W-1:0] random_limit();
-    case (random_below(
-        7
-    ))
+    choice = random_below(7);
+    case (choice)
       0:       return '0;
       1:       return '1;
       2:       return KT_TOD_LIMIT_W'(random_below(1000));
@@ -534,9 +534,8 @@ module tb_kt_tod_servo;
   endfunction
 
   function automatic logic [KT_TOD_THRESH_W-1:0] random_threshold();
-    case (random_below(
-        5
-    ))
+    choice = random_below(5);
+    case (choice)
       0:       return '0;
       1:       return '1;
       2:       return KT_TOD_THRESH_W'(random_bits(16));
@@ -545,9 +544,8 @@ module tb_kt_tod_servo;
   endfunction
 
   function automatic logic signed [KT_TOD_ADJ_W-1:0] random_manual();
-    case (random_below(
-        6
-    ))
+    choice = random_below(6);
+    case (choice)
       0:       return {1'b1, 63'd0};
       1:       return {1'b0, {63{1'b1}}};
       2:       return '0;
@@ -565,13 +563,11 @@ module tb_kt_tod_servo;
       err = KT_TOD_ERR_W'($signed(random_bits(12))) - 48'sd2048;
       return err;
     end
-    case (random_below(
-        8
-    ))
+    choice = random_below(8);
+    case (choice)
       0: begin
-        case (random_below(
-            7
-        ))
+        choice = random_below(7);
+        case (choice)
           0:       err = KT_TOD_ERR_MAX;
           1:       err = -KT_TOD_ERR_MAX;
           2:       err = KT_TOD_ERR_MAX + 1;
@@ -582,9 +578,8 @@ module tb_kt_tod_servo;
         endcase
       end
       1, 2: begin
-        case (random_below(
-            3
-        ))
+        choice = random_below(3);
+        case (choice)
           0:       base = KT_TOD_ERR_W'(cfg.step_threshold);
           1:       base = KT_TOD_ERR_W'(cfg.lock_threshold);
           default: base = KT_TOD_ERR_W'(cfg.unlock_threshold);
@@ -612,9 +607,8 @@ module tb_kt_tod_servo;
       cfg.step_mode = kt_tod_step_mode_e'(random_below(4));
     end
     if (all_fields || chance(300)) begin
-      case (random_below(
-          4
-      ))
+      choice = random_below(4);
+      case (choice)
         0:       cfg.step_threshold = '0;
         1:       cfg.step_threshold = KT_TOD_STEP_TH_W'(random_bits(20));
         2:       cfg.step_threshold = KT_TOD_STEP_TH_W'(KT_TOD_ERR_MAX);
@@ -626,9 +620,8 @@ module tb_kt_tod_servo;
       cfg.unlock_threshold = random_threshold();
     end
     if (all_fields || chance(300)) begin
-      case (random_below(
-          5
-      ))
+      choice = random_below(5);
+      case (choice)
         0:       cfg.lock_count = '0;
         1:       cfg.lock_count = 8'd1;
         2:       cfg.lock_count = 8'd255;
