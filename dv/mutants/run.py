@@ -59,8 +59,12 @@ def copy_tree(target, out):
         shutil.rmtree(target)
     skipped = {ROOT / ".git", ROOT / "build", out}
 
+    # Build folders of other runs at the top of the tree are never copied
     def ignore(folder, names):
-        return [name for name in names if Path(folder, name) in skipped or name == "__pycache__"]
+        top = Path(folder) == ROOT
+        return [name for name in names
+                if Path(folder, name) in skipped or name == "__pycache__"
+                or (top and name.startswith("build"))]
 
     # Temporary files of other jobs in the tree may vanish during the copy
     try:
