@@ -1530,7 +1530,9 @@ is invalid from the reset until its first new copy. A reset of the receiver's
 own domain makes the copy invalid at once. A reset of the sender's domain
 makes it invalid at the third or fourth edge of the receiver's clock after the
 reset asserts, and until then the receiver keeps its last copy, so nothing in
-the receiver's domain sees a copy change except at its own clock edge. The status mirror's copy
+the receiver's domain sees a copy change except at its own clock edge. These
+bounds count two edges for each synchronizer, and a synchronizer that
+resolves late adds one edge of its clock to each. The status mirror's copy
 validity is shown as ``MIRROR_VALID``, and the configuration mirror's as the
 channel's ``CONFIGURED`` status level.
 
@@ -1539,9 +1541,10 @@ channel's ``CONFIGURED`` status level.
 
 The register file counts ``pclk_i`` cycles since the last status copy of each
 channel, or since ``prst_ni`` rose. ``STALLED`` is high while the count is
-greater than ``STALL_TIMEOUT``. A channel whose clock has stopped or that is
-held in reset is therefore shown stalled, while the APB port goes on reading
-its last copy.
+greater than ``STALL_TIMEOUT``. The count saturates at 131,071, above every
+``STALL_TIMEOUT``, so ``STALLED`` stays high however long the copies stop. A
+channel whose clock has stopped or that is held in reset is therefore shown
+stalled, while the APB port goes on reading its last copy.
 
 20 Registers
 ============
@@ -1712,7 +1715,8 @@ A counter bit of ``INT_STATUS`` is set by a status copy that follows a valid
 copy when the counter's value differs from that of the copy before and both
 copies carry the same count of clears (section 18.4), or when the count of
 clears differs and the new value is not zero. A clear, including the one
-after a register reset, therefore raises no event by itself.
+after a register reset, therefore raises no event by itself. A counter bit is
+set at the edge after the one at which its status copy lands.
 The stall bit is set when ``STALLED`` rises. A write of 1 clears a bit, and a
 set in the same cycle wins. ``irq_o`` is high when any bit is set in both
 ``INT_STATUS`` and ``INT_ENABLE``. It comes from a flop, one ``pclk_i``
