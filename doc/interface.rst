@@ -1580,9 +1580,9 @@ The registers are listed below. Offsets are byte addresses.
    * - 0x000
      - ``ID``
      - RO
-     - 0x5054_0001
-     - [31:16] block identifier 0x5054, [15:8] major version 0,
-       [7:0] minor version 1
+     - 0x5054_0100
+     - [31:16] block identifier 0x5054, [15:8] major version 1,
+       [7:0] minor version 0
    * - 0x004
      - ``CTRL``
      - RW

@@ -158,7 +158,7 @@ package kt_pts_pkg;
   // Registers
   // ==========================================================================
   // verilog_format: off
-  localparam logic [KT_PTS_APB_DW-1:0] KT_PTS_ID = 32'h5054_0001;
+  localparam logic [KT_PTS_APB_DW-1:0] KT_PTS_ID = 32'h5054_0100;
 
   localparam logic [KT_PTS_APB_AW-1:0] KT_PTS_REG_ID         = 12'h000;
   localparam logic [KT_PTS_APB_AW-1:0] KT_PTS_REG_CTRL       = 12'h004;

@@ -20,7 +20,7 @@
  * ID (read-only)
  * ========================================================================== */
 #define KT_PTS_ID_OFFSET               0x000u
-#define KT_PTS_ID_RESET                0x50540001u
+#define KT_PTS_ID_RESET                0x50540100u
 #define KT_PTS_ID_BLOCK_SHIFT          16u
 #define KT_PTS_ID_BLOCK_MASK           0xFFFF0000u
 #define KT_PTS_ID_MAJOR_SHIFT          8u

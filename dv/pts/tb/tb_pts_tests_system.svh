@@ -932,7 +932,7 @@ class tb_pts_tests_system extends tb_pts_tests_error;
     regs = '{KT_PTS_REG_ID, KT_PTS_REG_CTRL, KT_PTS_REG_TX_DELAY, KT_PTS_REG_RX_DELAY,
              KT_PTS_REG_TIMEOUT, KT_PTS_REG_CLEAR, KT_PTS_REG_INT_ENABLE};
     apb.read(KT_PTS_REG_ID, value);
-    tb_check(value == 32'h5054_0001, $sformatf("ID %h", value));
+    tb_check(value == 32'h5054_0100, $sformatf("ID %h", value));
     foreach (regs[i]) apb.read_check(regs[i]);
     read_int_status(value);
     tb_check(value == 0, $sformatf("INT_STATUS %h after reset with no traffic", value));
