@@ -1250,8 +1250,9 @@ of ``dv/pts/tb/tests.txt``.
    * - ``marks``
      - A stray mark, a realignment to a new codeword phase, missing marks,
        marker slots between a start and its point block, lock windows and
-       the mark counters
-     - 17, 18.5
+       the mark counters, stray marks inside the group of an exact stamp
+       with x checked against the fixed group and against the C model
+     - 17, 18.1, 18.5
      - PR-2
    * - ``align_episodes``
      - Alignment low and hi_ber episodes, descrambler restarts, back-to-back
@@ -1279,6 +1280,12 @@ of ``dv/pts/tb/tests.txt``.
      - Map, reset values, strobes, errors, counter clear, events and
        interrupt, stall timeout, the stamp holding rule
      - 20
+     -
+   * - ``status_copies``
+     - Reads around the landing of a status copy, a channel reset inside
+       the access phase of a read, both channel clocks stopped for 300,000
+       ``pclk_i`` cycles so that the stall count saturates
+     - 19.2, 20.1, 20.4, 21
      -
 
 13 Results
@@ -1363,7 +1370,17 @@ unit testbench computes its expected values with a model of its own.
      - Random clock ratios, random reset pulses at both ends while busy,
        every output copy against the value the sender loaded, latency,
        settling, the synchronizers
-     - 341,086 checks, none failed
+     - 341,087 checks, none failed
+   * - ``unit-kt_cdc_mirror-late``
+     - The same test with a synchronizer model
+       (``dv/models/kt_cdc_sync_late.sv``) that takes each change one edge
+       late at random, the round-trip bounds widened by one period for each
+       synchronizer
+     - 429,437 checks, none failed
+   * - ``sim-pts-late-resets-41``, ``-42``
+     - The ``resets`` test with the late synchronizer model, a register
+       reset taking a channel's copy away by the fifth edge
+     - 8,830 and 7,796 checks, none failed
    * - ``formal-kt_cdc_mirror``
      - Independent clocks and resets: a valid output equals a value the
        sender loaded after the last reset, outputs change only with an
@@ -1393,7 +1410,10 @@ loads the mirror's hold register. That register guards a copy against a tear
 by a metastable reset, which no zero-delay run can produce, and without such
 a tear the copy register changes only at a copy edge and copies are at least
 three edges apart, so the fault's hold register holds the same copy at the
-commit. Two rows first survived and gained checks: m17 (a descrambler restart
+commit. Row m09 was also run by hand against ``unit-kt_cdc_mirror-late`` with
+seeds 1 to 3 and ``sim-pts-late-resets-41`` and ``-42``, and passed them with
+unchanged check counts, because a synchronizer that resolves late moves copy
+edges but tears no copy. Its waiver stands. Two rows first survived and gained checks: m17 (a descrambler restart
 forgotten across cycles without a valid slot) is killed by ``align_episodes``
 since it puts such cycles between the restart and a start, and m26 (``ALIGN``
 stuck at 1) by ``resets`` and by the ``ALIGN`` reads of ``align_episodes``.
@@ -1404,26 +1424,103 @@ stuck at 1) by ``resets`` and by the ``ALIGN`` reads of ``align_episodes``.
 ``make coverage`` measures the block on its own file list with its own waiver
 file, ``dv/pts/coverage_waivers.txt``, from the top-level tests and the unit
 testbenches of the mirror, the stamp arithmetic and the channel. In the last
-run it reached 145 of 145 line points and 143 of 144 branch points, and every
-one of the 20 cover points of the RTL. The branch missed is the saturation of
-the stall counter, which needs 131,071 cycles without a status copy. The
-package, the reset synchronizer and the top level hold no statement that
+run it reached 145 of 145 line points and 144 of 144 branch points, and every
+one of the 20 cover points of the RTL. The package, the reset synchronizer and the top level hold no statement that
 Verilator counts.
 
-17 Limits
+17 Reset from an unknown state
+==============================
+
+The testbench ``tb_pts_reset_x`` in ``dv/gate`` holds six copies of
+``kt_pts_top``, one for each order in which the three resets can be released.
+Every register starts at X, because the simulator runs without a random start
+state. The taps are idle and the time buses count. The transmit clock runs at
+2.56 ns, the receive clock 100 ppm slower and ``pclk_i`` at 3.1 ns. Each clock
+starts high, so the first sample of each domain sees the asynchronous clear
+alone. All three resets are asserted at time 0. The first is released from its
+own clock after 6 rising edges, and each of the others 4 of its own edges after
+the one before. The setup phase of a read of ``ID`` falls in the first cycle
+after ``prst_ni`` rises, and ``STATUS`` is read 64 ``pclk_i`` cycles later.
+The checks are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 50 20
+
+   * - Cycles
+     - Check
+     - Specification
+   * - Every transmit or receive cycle
+     - That channel's stamp valid is 0, in reset and after it
+     - 12.1, 15
+   * - Every ``pclk_i`` cycle
+     - ``apb_pslverr_o`` and ``irq_o`` are 0
+     - 12.2, 20.1, 20.4
+   * - In reset and the first cycle after it
+     - ``apb_pready_o`` is 0, and 1 in every later cycle
+     - 12.2, 20.1
+   * - Access phase of the first read
+     - ``apb_prdata_o`` is the ``ID`` value
+     - 20.2
+   * - Access phase of the ``STATUS`` read
+     - 0x0000_2222 (``MIRROR_VALID`` and ``CONFIGURED`` of both channels)
+     - 19.1, 20.4
+
+``make test`` runs it on the RTL (run ``pts-reset-x``) and ``make gatesim`` on
+the netlist (run ``gate-pts-reset-x``), 2,922 checks each. On a scratch copy of
+the netlist with the clear of the flop behind ``tx_stamp_valid_o`` tied to its
+inactive level, the run failed 6 checks, the first sample of each copy. A
+scratch copy of the testbench that never asserts the resets failed 690 checks
+on the RTL, which shows that the run starts from X. Stamp and flag outputs are
+not checked, because they have no meaning while their valid is low.
+
+18 Gate-level simulation
+========================
+
+``make gatesim`` also runs ``make synth-pts`` and simulates that netlist as in
+section 8. The testbench is built from ``dv/gate/pts_tb_top.f``, which reads
+the package, the testbench and the C model but no RTL module. No part of the
+testbench names a signal inside the block, so every test of
+``dv/pts/tb/tests.txt`` runs on the netlist with its seed, and the runs are
+judged as in ``make test``. The 18 runs made 162,747 checks over 53,843 stamps
+before ``status_copies`` was added, the same counts as on the RTL, with
+identical logs. To show that the netlist is what runs, ``resets`` with seed 41
+was run once on a scratch copy in which the inverter that drives
+``tx_stamp_o[5]`` was replaced by a buffer, and 1,217 checks failed. The runs
+check logic, not timing.
+
+19 Layout and equivalence
+=========================
+
+``make pnr-pts`` synthesizes the block and takes it through the stock flow on
+the router at the ASAP7 slow (WC) and fast (BC) corners, from
+``syn/pts_config.mk`` and the synthesis SDC ``syn/kt_pts.sdc``. Each reset is
+timed as Kamet-TC's (section 10 and ``doc/design.rst`` section 4). The 20
+synchronizers that take one domain's reset into another domain are named in
+the SDC, with removal not checked and the path bounded to one period. The
+figures are in the README. ``make equiv-pts`` proves the routed and the
+synthesized netlists equal to the RTL. With three clocks the checker gives no
+answer unless its guard against glitches on clocks and clears is off, so the
+job runs without it and the crossings are bounded by the SDC instead. A planted
+inverter on ``tx_stamp_o[5]`` in a copy of the routed netlist gave
+not-equivalent (exit 1).
+
+20 Limits
 =========
 
 The following were not run or are not covered:
 
-* Layout, equivalence and gate-level runs of the block. ``make synth-pts``
-  was run, and the figures are in the README.
-* Metastability. No run models a flop that resolves late, so the mirror's
-  output stage is argued in ``doc/design.rst`` and waived as mutant m09
-  rather than shown by a failing run.
+* Gate-level runs with delays, of the routed netlist, or in Verilator, and
+  the late synchronizer runs on the netlist.
+* A copy torn by a metastable reset. Late resolution is modelled by
+  ``dv/models/kt_cdc_sync_late.sv``, but that model cannot tear a copy, so
+  the mirror's output stage is argued in ``doc/design.rst`` and waived as
+  mutant m09.
 * Receive line errors with delays of several microseconds exceed 1 ns, as the
   specification's budget allows. Realistic delays were checked separately.
 * Stamps of a tap overridden by hand are checked against the formula only.
-* The stall counter's saturation and a status copy that lands in the access
-  phase of a read are not reached by a test.
+* A status copy landing at the edge that ends a read's setup phase cannot be
+  told from one landing an edge earlier at the ports, so ``status_copies``
+  accepts either copy at that one edge.
 * Regressions over further seeds were run once by the engineers who wrote the
   tests, not as part of ``make test``.
