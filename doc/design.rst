@@ -354,3 +354,45 @@ its registered copy-valid bit is still low, and at any copy whose clear
 number differs from the one it last took. It counts the clears it performs
 and returns the count with its status, so the register file can tell a clear
 from a change of a counter and raises no event for it.
+
+9 Reset timing
+==============
+
+Each of ``tx_rst_ni``, ``rx_rst_ni`` and ``prst_ni`` drives the asynchronous
+clears of its own domain through one net, and it is timed like Kamet-TC's reset
+(section 4). Recovery and removal are cut until the clock tree stage, where
+``syn/pnr_reset.tcl`` takes the cut back for the ports that ``RESET_PORTS``
+names in ``syn/pts_config.mk``.
+
+Each reset also clears the reset synchronizers that carry it into the other
+domains. These are the peer synchronizers at both ends of the four mirrors
+and the two channel reset levels on ``pclk_i``, 20 flops in all. Their
+release is asynchronous to the local clock by design, so the SDC checks no
+removal at them and bounds the path to one period, as for the data
+crossings. The mirror flops that these synchronizers clear are timed from the
+synchronizer as ordinary paths of the local clock. The reset figures of
+``make pnr-pts`` are listed below, the worst of both corners.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 30 24 30
+
+   * - Reset
+     - Recovery (endpoints)
+     - Removal (endpoints)
+     - Clear to output (paths)
+   * - ``tx_rst_ni``
+     - +1,993.3 ps (420, 6 on ``pclk_i``)
+     - +57.5 ps (414)
+     - +801.0 ps (1)
+   * - ``rx_rst_ni``
+     - +2,034.8 ps (427, 6 on ``pclk_i``)
+     - +57.9 ps (421)
+     - +813.3 ps (1)
+   * - ``prst_ni``
+     - +2,023.8 ps (309, 8 on the channel clocks)
+     - +54.8 ps (301)
+     - +829.6 ps (35)
+
+The transmit and receive resets each reach one output, the stamp valid,
+because the stamp data flops have no reset.
