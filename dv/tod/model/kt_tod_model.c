@@ -71,6 +71,7 @@ typedef struct {
 } tod_t;
 
 typedef struct {
+  int mode;       /* mode class the servo acts in */
   int state;
   int lock_count;
   int64_t integ;
@@ -84,6 +85,8 @@ typedef struct {
   int64_t raw_sub;     /* 2^-16 ns */
   uint64_t time_c;
   int32_t comp;
+  uint32_t holdoff;
+  uint32_t window;
 } edge_t;
 
 typedef struct {
@@ -95,12 +98,10 @@ typedef struct {
 
 typedef struct {
   uint64_t cycle;      /* cycles run since the reset */
-  int delay;
 
-  /* configuration in use in the next cycle and the two before it */
+  /* configuration in use in the next cycle and in the last one */
   cfg_t cfg;
   cfg_t cfg_prev;
-  cfg_t cfg_prev2;
   uint32_t regs[REG_WORDS];
 
   /* times, T(j) and B(j) kept at j % RING for j from cycle - 4 to cycle */
@@ -113,17 +114,19 @@ typedef struct {
   int64_t slew_delta;
   uint64_t slew_left;
 
-  /* servo */
+  /* servo registers as held in the next cycle, and a sample in its busy
+   * time with the changes that wait for it */
   servo_t servo;
-  int64_t adj_active;
-  int pending;
+  int busy;
   uint64_t sample_cycle;
-  int pending_step;
-  int64_t pending_offset;
-  int step_due;
-  int64_t step_due_offset;
-  int have_busy;
-  uint64_t busy_until;
+  servo_t result;
+  int result_step;
+  int result_clamped;
+  int deferred_command;
+  int deferred_missing;
+  int step_pending;
+  uint64_t step_cycle;
+  int64_t step_offset;
   int held_count;
   int64_t held[HELD];
 
@@ -153,6 +156,7 @@ typedef struct {
   int clear_pending;
 
   /* last cycle, not compared */
+  int sampled;
   uint64_t out_sec;
   int out_ns;
   int out_frac;
@@ -438,15 +442,12 @@ unsigned long long ktm_freq_limit(void *vh)
 void ktm_reset(void *vh)
 {
   model_t *h = handle(vh);
-  int delay = h->delay;
   uint32_t regs[REG_WORDS];
   memcpy(regs, h->regs, sizeof(regs));
   memset(h, 0, sizeof(*h));
-  h->delay = delay;
   memcpy(h->regs, regs, sizeof(regs));
   cfg_reset(&h->cfg);
   h->cfg_prev = h->cfg;
-  h->cfg_prev2 = h->cfg;
   h->sync1 = 1;
   h->sync2 = 1;
 }
@@ -460,7 +461,6 @@ void *ktm_new(void)
     fprintf(stderr, "ktm: out of memory\n");
     abort();
   }
-  h->delay = KTM_SERVO_BUSY;
   cfg_reset(&cfg);
   for (word = 1; word < REG_WORDS; word++) {
     h->regs[word] = cfg_word(&cfg, word);
@@ -486,10 +486,11 @@ void *ktm_clone(void *vh)
   return copy;
 }
 
-void ktm_servo_delay(void *vh, int delay)
+static int servo_equal(const servo_t *a, const servo_t *b)
 {
-  model_t *h = handle(vh);
-  h->delay = delay < 1 ? 1 : delay > KTM_SERVO_BUSY ? KTM_SERVO_BUSY : delay;
+  return a->mode == b->mode && a->state == b->state &&
+         a->lock_count == b->lock_count && a->integ == b->integ &&
+         a->adj == b->adj && a->sample == b->sample;
 }
 
 int ktm_same(void *va, void *vb)
@@ -498,9 +499,8 @@ int ktm_same(void *va, void *vb)
   model_t *b = handle(vb);
   uint64_t j;
   int i;
-  if (a->cycle != b->cycle || a->delay != b->delay ||
-      !cfg_equal(&a->cfg, &b->cfg) || !cfg_equal(&a->cfg_prev, &b->cfg_prev) ||
-      !cfg_equal(&a->cfg_prev2, &b->cfg_prev2) ||
+  if (a->cycle != b->cycle || !cfg_equal(&a->cfg, &b->cfg) ||
+      !cfg_equal(&a->cfg_prev, &b->cfg_prev) ||
       memcmp(a->regs, b->regs, sizeof(a->regs)) != 0) {
     return 0;
   }
@@ -516,21 +516,20 @@ int ktm_same(void *va, void *vb)
       (a->slew_left && a->slew_delta != b->slew_delta)) {
     return 0;
   }
-  if (a->servo.state != b->servo.state ||
-      a->servo.lock_count != b->servo.lock_count ||
-      a->servo.integ != b->servo.integ || a->servo.adj != b->servo.adj ||
-      a->servo.sample != b->servo.sample || a->adj_active != b->adj_active ||
-      a->pending != b->pending || a->step_due != b->step_due ||
-      a->have_busy != b->have_busy || a->held_count != b->held_count) {
+  if (!servo_equal(&a->servo, &b->servo) || a->busy != b->busy ||
+      a->step_pending != b->step_pending || a->held_count != b->held_count) {
     return 0;
   }
-  if (a->pending && (a->sample_cycle != b->sample_cycle ||
-                     a->pending_step != b->pending_step ||
-                     (a->pending_step && a->pending_offset != b->pending_offset))) {
+  if (a->busy && (a->sample_cycle != b->sample_cycle ||
+                  !servo_equal(&a->result, &b->result) ||
+                  a->result_step != b->result_step ||
+                  a->result_clamped != b->result_clamped ||
+                  a->deferred_command != b->deferred_command ||
+                  a->deferred_missing != b->deferred_missing)) {
     return 0;
   }
-  if ((a->step_due && a->step_due_offset != b->step_due_offset) ||
-      (a->have_busy && a->busy_until != b->busy_until)) {
+  if (a->step_pending && (a->step_cycle != b->step_cycle ||
+                          a->step_offset != b->step_offset)) {
     return 0;
   }
   for (i = 0; i < a->held_count; i++) {
@@ -561,7 +560,8 @@ int ktm_same(void *va, void *vb)
     const edge_t *eb = &b->flight[i];
     if (ea->c != eb->c || ea->raw_sec != eb->raw_sec ||
         ea->raw_sub != eb->raw_sub || ea->time_c != eb->time_c ||
-        ea->comp != eb->comp) {
+        ea->comp != eb->comp || ea->holdoff != eb->holdoff ||
+        ea->window != eb->window) {
       return 0;
     }
   }
@@ -601,35 +601,33 @@ static void count(model_t *h, int index)
   }
 }
 
-/* Applies one sample to the servo state, returns 1 when it steps */
-static int servo_compute(model_t *h, const cfg_t *cfg, int64_t e_in,
-                         int64_t *offset, int *clamped)
+/* One sample on the servo registers, into out; returns 1 when it steps */
+static int servo_compute(const servo_t *in, const cfg_t *cfg, int64_t e_in,
+                         servo_t *out, int64_t *offset, int *clamped)
 {
-  servo_t *servo = &h->servo;
   int64_t e = clamp64(e_in, -ERR_MAX, ERR_MAX);
   int64_t magnitude = abs64(e);
-  int before = servo->state;
   int may_step = cfg->step_mode == 0 ||
-                 (cfg->step_mode == 1 && before != KTM_STATE_LOCKED);
+                 (cfg->step_mode == 1 && in->state != KTM_STATE_LOCKED);
   i128 limit = limit_of(cfg);
   i128 integ;
   i128 adj;
   int64_t x = -e;
   unsigned lock_needed = cfg->lock_count ? cfg->lock_count : 1;
 
-  servo->sample = e;
+  *out = *in;
+  out->sample = e;
   *clamped = 0;
   *offset = 0;
 
   if ((uint64_t)magnitude > cfg->step_threshold && may_step) {
     *offset = x;
-    count(h, KTM_CNT_SERVO_STEPS);
-    servo->lock_count = 0;
-    servo->state = KTM_STATE_ACQUIRING;
+    out->lock_count = 0;
+    out->state = KTM_STATE_ACQUIRING;
     return 1;
   }
 
-  integ = (i128)servo->integ + ktm_scale((int)cfg->ki_mantissa, cfg->ki_shift, x);
+  integ = (i128)in->integ + ktm_scale((int)cfg->ki_mantissa, cfg->ki_shift, x);
   if (integ < -limit || integ > limit) {
     *clamped = 1;
   }
@@ -638,108 +636,111 @@ static int servo_compute(model_t *h, const cfg_t *cfg, int64_t e_in,
   if (adj < -limit || adj > limit) {
     *clamped = 1;
   }
-  servo->integ = (int64_t)integ;
-  servo->adj = clamp64(adj, -limit, limit);
-  if (*clamped) {
-    count(h, KTM_CNT_FREQ_CLAMPS);
-  }
+  out->integ = (int64_t)integ;
+  out->adj = clamp64(adj, -limit, limit);
 
   if ((uint64_t)magnitude < cfg->lock_threshold) {
-    servo->lock_count = servo->lock_count < 255 ? servo->lock_count + 1 : 255;
+    out->lock_count = in->lock_count < 255 ? in->lock_count + 1 : 255;
   } else {
-    servo->lock_count = 0;
+    out->lock_count = 0;
   }
-  if (before == KTM_STATE_LOCKED) {
-    servo->state = (uint64_t)magnitude > cfg->unlock_threshold ?
-                   KTM_STATE_TRACKING : KTM_STATE_LOCKED;
+  if (in->state == KTM_STATE_LOCKED) {
+    out->state = (uint64_t)magnitude > cfg->unlock_threshold ?
+                 KTM_STATE_TRACKING : KTM_STATE_LOCKED;
   } else {
-    servo->state = (unsigned)servo->lock_count >= lock_needed ?
-                   KTM_STATE_LOCKED : KTM_STATE_TRACKING;
+    out->state = (unsigned)out->lock_count >= lock_needed ?
+                 KTM_STATE_LOCKED : KTM_STATE_TRACKING;
   }
   return 0;
 }
 
-static int busy(const model_t *h, uint64_t m)
-{
-  return h->have_busy && m <= h->busy_until;
-}
-
+/* Sample in cycle m: the results wait for the end of the busy time, a step
+ * for cycle m + 4 */
 static void servo_take(model_t *h, int64_t e, uint64_t m)
 {
-  int clamped;
   int64_t offset;
-  h->pending_step = servo_compute(h, &h->cfg, e, &offset, &clamped);
-  h->pending_offset = offset;
-  h->pending = 1;
+  h->result_step = servo_compute(&h->servo, &h->cfg, e, &h->result, &offset,
+                                 &h->result_clamped);
+  if (h->result_step) {
+    h->step_pending = 1;
+    h->step_cycle = m + 4;
+    h->step_offset = offset;
+  }
+  h->busy = 1;
   h->sample_cycle = m;
-  h->have_busy = 1;
-  h->busy_until = m + KTM_SERVO_BUSY;
+  h->deferred_command = 0;
+  h->deferred_missing = 0;
   h->events |= KTM_EV_SAMPLE;
 }
 
-/* A sample that finds the servo busy waits for the end of the busy time */
-static void servo_offer(model_t *h, int64_t e, uint64_t m)
+static int busy(const model_t *h, uint64_t m)
 {
-  if (busy(h, m) || h->held_count) {
-    if (h->held_count == HELD) {
-      fprintf(stderr, "ktm: more than %d samples held\n", HELD);
-      abort();
-    }
-    h->held[h->held_count++] = e;
-    h->events |= KTM_EV_SAMPLE_WAIT;
-    return;
-  }
-  servo_take(h, e, m);
+  return h->busy && m > h->sample_cycle && m <= h->sample_cycle + KTM_SERVO_BUSY;
 }
 
-/* Step or load command */
-static void servo_time_command(model_t *h)
+static void holdover(servo_t *servo)
 {
-  h->servo.lock_count = 0;
-  if (h->servo.state == KTM_STATE_LOCKED) {
-    h->servo.state = KTM_STATE_TRACKING;
-  }
+  servo->state = KTM_STATE_HOLDOVER;
+  servo->adj = servo->integ;
+  servo->lock_count = 0;
 }
 
-/* Mode and limit changes act in the cycle after the configuration is in use */
-static void servo_config_effects(model_t *h)
+/* Servo registers for the next cycle, after the changes of cycle m */
+static void servo_update(model_t *h, uint64_t m, int took_sample, int command,
+                         int missing)
 {
   servo_t *servo = &h->servo;
-  int before = mode_class(h->cfg_prev2.servo_mode);
-  int after = mode_class(h->cfg_prev.servo_mode);
-  i128 limit = limit_of(&h->cfg_prev);
-  int64_t manual = manual_of(&h->cfg_prev);
+  i128 limit = limit_of(&h->cfg);
+  int mode = mode_class(h->cfg.servo_mode);
+  int64_t manual = manual_of(&h->cfg);
 
-  if (before == after && limit_of(&h->cfg_prev2) == (uint64_t)limit) {
-    return;
+  if (h->busy) {
+    h->deferred_command |= command;
+    h->deferred_missing |= missing;
+    if (took_sample || m < h->sample_cycle + KTM_SERVO_BUSY) {
+      servo->integ = clamp64(servo->integ, -limit, limit);
+      servo->adj = clamp64(servo->adj, -limit, limit);
+      return;
+    }
+    *servo = h->result;
+    if (h->result_step) {
+      count(h, KTM_CNT_SERVO_STEPS);
+    }
+    if (h->result_clamped) {
+      count(h, KTM_CNT_FREQ_CLAMPS);
+    }
+    h->busy = 0;
+    command = h->deferred_command;
+    missing = h->deferred_missing;
   }
-  if (before != after) {
-    if (after == CLASS_OFF) {
+
+  if (command) {
+    servo->lock_count = 0;
+    if (servo->state == KTM_STATE_LOCKED) {
+      servo->state = KTM_STATE_TRACKING;
+    }
+  }
+  if (missing) {
+    holdover(servo);
+  }
+  if (mode != servo->mode) {
+    if (mode == CLASS_OFF) {
       servo->state = KTM_STATE_OFF;
       servo->integ = 0;
       servo->adj = manual;
       servo->lock_count = 0;
-    } else if (before == CLASS_OFF) {
-      servo->state = KTM_STATE_ACQUIRING;
-      servo->lock_count = 0;
-      servo->integ = manual;
-      servo->adj = manual;
     } else {
       servo->state = KTM_STATE_ACQUIRING;
       servo->lock_count = 0;
+      if (servo->mode == CLASS_OFF) {
+        servo->integ = manual;
+        servo->adj = manual;
+      }
     }
+    servo->mode = mode;
   }
   servo->integ = clamp64(servo->integ, -limit, limit);
   servo->adj = clamp64(servo->adj, -limit, limit);
-  h->adj_active = h->pending ? clamp64(h->adj_active, -limit, limit) : servo->adj;
-}
-
-static void holdover(model_t *h)
-{
-  h->servo.state = KTM_STATE_HOLDOVER;
-  h->servo.adj = h->servo.integ;
-  h->adj_active = h->servo.integ;
-  h->servo.lock_count = 0;
 }
 
 static int64_t adj_in_use(const model_t *h)
@@ -747,7 +748,7 @@ static int64_t adj_in_use(const model_t *h)
   if (mode_class(h->cfg_prev.servo_mode) == CLASS_OFF) {
     return manual_of(&h->cfg_prev);
   }
-  return h->adj_active;
+  return h->servo.adj;
 }
 
 int ktm_servo_sample(void *vh, long long e, long long *step_offset,
@@ -757,9 +758,14 @@ int ktm_servo_sample(void *vh, long long e, long long *step_offset,
   model_t *h = handle(vh);
   int64_t offset;
   int clamp_flag;
-  int stepped = servo_compute(h, &h->cfg, e, &offset, &clamp_flag);
-  if (!stepped) {
-    h->adj_active = h->servo.adj;
+  servo_t result;
+  int stepped = servo_compute(&h->servo, &h->cfg, e, &result, &offset, &clamp_flag);
+  h->servo = result;
+  if (stepped) {
+    count(h, KTM_CNT_SERVO_STEPS);
+  }
+  if (clamp_flag) {
+    count(h, KTM_CNT_FREQ_CLAMPS);
   }
   *step_offset = offset;
   *state = h->servo.state;
@@ -801,19 +807,18 @@ svBit ktm_pps_level(int ns, int lead, int width)
   return (svBit)(total % NS_PER_SEC < ((uint32_t)width & 0x3FFFFFFF));
 }
 
-static void pps_missing(model_t *h, uint64_t time_out)
+/* Returns 1 when a missing pulse puts the servo into holdover */
+static int pps_missing(model_t *h, uint64_t time_out)
 {
   uint64_t timeout = (uint64_t)h->cfg.pps_timeout << 16;
   if (time_out - h->missing_ref <= timeout) {
-    return;
+    return 0;
   }
   count(h, KTM_CNT_PPS_MISSING);
   h->missing_ref = time_out;
   h->events |= KTM_EV_MISSING;
-  if (mode_class(h->cfg.servo_mode) == CLASS_PPS &&
-      h->servo.state != KTM_STATE_OFF) {
-    holdover(h);
-  }
+  return mode_class(h->cfg.servo_mode) == CLASS_PPS &&
+         h->servo.state != KTM_STATE_OFF;
 }
 
 static void pps_decide(model_t *h, uint64_t m)
@@ -853,11 +858,11 @@ static void pps_decide(model_t *h, uint64_t m)
   accept = !load;
   if (h->have_last &&
       (edge.c - h->c_last < KTM_PPS_MIN_GAP ||
-       edge.time_c - h->time_last < ((uint64_t)h->cfg.pps_holdoff << 16))) {
+       edge.time_c - h->time_last < ((uint64_t)edge.holdoff << 16))) {
     accept = 0;
   }
   if (h->servo.state == KTM_STATE_LOCKED &&
-      (uint64_t)abs64(e) > ((uint64_t)h->cfg.pps_window << 16)) {
+      (uint64_t)abs64(e) > ((uint64_t)edge.window << 16)) {
     accept = 0;
   }
 
@@ -881,8 +886,10 @@ static void pps_decide(model_t *h, uint64_t m)
   h->missing_ref = edge.time_c;
   h->capture_sec = comp_sec;
   h->capture_sub = h->edge_comp_sub;
-  if (mode_class(h->cfg.servo_mode) == CLASS_PPS) {
-    servo_offer(h, e, m);
+  /* a busy servo ignores a 1PPS sample */
+  if (mode_class(h->cfg.servo_mode) == CLASS_PPS && !busy(h, m) && !h->sampled) {
+    servo_take(h, e, m);
+    h->sampled = 1;
   }
 }
 
@@ -906,6 +913,8 @@ static void pps_capture(model_t *h, uint64_t m, const tod_t *tod_out,
   h->flight[h->flight_count].raw_sub = sub16_of(tod_out);
   h->flight[h->flight_count].time_c = time_out;
   h->flight[h->flight_count].comp = h->cfg.pps_comp;
+  h->flight[h->flight_count].holdoff = h->cfg.pps_holdoff;
+  h->flight[h->flight_count].window = h->cfg.pps_window;
   h->flight_count++;
   h->events |= KTM_EV_CAPTURE;
 }
@@ -987,29 +996,20 @@ static void run_cycle(model_t *h, int op, const uint32_t *arg, int level)
   int64_t step = 0;
   int stepped = 0;
   int loaded = 0;
+  int missing;
   tod_t load_value = {0, 0};
   u128 increment;
 
   h->events = 0;
+  h->sampled = 0;
   outputs_of(h, m, &tod_out, &time_out);
   set_outputs(h, &tod_out, time_out);
-
-  /* servo effects of the configuration, then the adjustment in use */
-  servo_config_effects(h);
   adj = adj_in_use(h);
-  if (h->pending && m >= h->sample_cycle + (uint64_t)h->delay) {
-    h->pending = 0;
-    h->adj_active = h->servo.adj;
-    if (h->pending_step) {
-      h->step_due = 1;
-      h->step_due_offset = h->pending_offset;
-    }
-  }
 
   /* missing pulses, then the decisions of this cycle */
-  pps_missing(h, time_out);
+  missing = pps_missing(h, time_out);
   pps_decide(h, m);
-  if (h->held_count && !busy(h, m)) {
+  if (h->held_count && !busy(h, m) && !h->sampled) {
     int64_t e = h->held[0];
     int i;
     for (i = 1; i < h->held_count; i++) {
@@ -1017,6 +1017,7 @@ static void run_cycle(model_t *h, int op, const uint32_t *arg, int level)
     }
     h->held_count--;
     servo_take(h, e, m);
+    h->sampled = 1;
   }
 
   /* command */
@@ -1025,7 +1026,6 @@ static void run_cycle(model_t *h, int op, const uint32_t *arg, int level)
       step = sign_extend((uint64_t)(arg[1] & 0xFFFF) << 32 | arg[0], 48);
       stepped = 1;
       h->time_set = 1;
-      servo_time_command(h);
       h->events |= KTM_EV_CMD_STEP;
       break;
     case KTM_CMD_LOAD:
@@ -1037,7 +1037,6 @@ static void run_cycle(model_t *h, int op, const uint32_t *arg, int level)
         h->events |= KTM_EV_SLEW_STOP;
       }
       h->slew_left = 0;
-      servo_time_command(h);
       h->events |= KTM_EV_CMD_LOAD;
       break;
     case KTM_CMD_SLEW: {
@@ -1063,18 +1062,29 @@ static void run_cycle(model_t *h, int op, const uint32_t *arg, int level)
       break;
     case KTM_CMD_SAMPLE:
       if (mode_class(h->cfg.servo_mode) == CLASS_SOFTWARE) {
-        servo_offer(h, sign_extend((uint64_t)(arg[1] & 0xFFFF) << 32 | arg[0], 48), m);
+        int64_t e = sign_extend((uint64_t)(arg[1] & 0xFFFF) << 32 | arg[0], 48);
+        if (busy(h, m) || h->sampled || h->held_count) {
+          if (h->held_count == HELD) {
+            fprintf(stderr, "ktm: more than %d sample commands held\n", HELD);
+            abort();
+          }
+          h->held[h->held_count++] = e;
+          h->events |= KTM_EV_SAMPLE_WAIT;
+        } else {
+          servo_take(h, e, m);
+          h->sampled = 1;
+        }
       }
       break;
     default:
       break;
   }
 
-  /* a servo step gives way to a step or load command in its cycle */
-  if (h->step_due && !stepped && !loaded) {
-    step = h->step_due_offset;
+  /* the servo's step gives way to a step or load command in its cycle */
+  if (h->step_pending && m >= h->step_cycle && !stepped && !loaded) {
+    step = h->step_offset;
     stepped = 1;
-    h->step_due = 0;
+    h->step_pending = 0;
     h->time_set = 1;
     h->events |= KTM_EV_SERVO_STEP;
   }
@@ -1114,11 +1124,13 @@ static void run_cycle(model_t *h, int op, const uint32_t *arg, int level)
   pps_filter(h, m, level);
   pps_out(h, &tod_out);
 
+  /* servo registers of the next cycle */
+  servo_update(h, m, h->sampled, op == KTM_CMD_STEP || op == KTM_CMD_LOAD, missing);
+
   if (h->clear_pending) {
     memset(h->counters, 0, sizeof(h->counters));
     h->clear_pending = 0;
   }
-  h->cfg_prev2 = h->cfg_prev;
   h->cfg_prev = h->cfg;
   h->cycle = m + 1;
   h->events_all |= h->events;
@@ -1143,9 +1155,13 @@ void ktm_cycle(void *vh, int cmd_op, int arg0, int arg1, int arg2, int arg3,
  * 1PPS level settled and no filtered edge to come */
 static int steady(const model_t *h)
 {
-  if (h->pending || h->step_due || h->held_count || h->detect_count ||
+  i128 limit = limit_of(&h->cfg);
+  if (h->busy || h->step_pending || h->held_count || h->detect_count ||
       h->flight_count || h->clear_pending || h->sync1 != h->sync2 ||
-      !cfg_equal(&h->cfg, &h->cfg_prev) || !cfg_equal(&h->cfg, &h->cfg_prev2)) {
+      !cfg_equal(&h->cfg, &h->cfg_prev) ||
+      mode_class(h->cfg.servo_mode) != h->servo.mode ||
+      h->servo.integ < -limit || h->servo.integ > limit ||
+      h->servo.adj < -limit || h->servo.adj > limit) {
     return 0;
   }
   if (h->sync1) {
@@ -1323,10 +1339,9 @@ void ktm_servo(void *vh, int *state, int *lock_count, long long *integ,
   *state = h->servo.state;
   *lock_count = h->servo.lock_count;
   *integ = h->servo.integ;
-  *adj = mode_class(h->cfg_prev.servo_mode) == CLASS_OFF ? manual_of(&h->cfg_prev) :
-         h->servo.adj;
+  *adj = adj_in_use(h);
   *sample = h->servo.sample;
-  *busy_now = (svBit)(busy(h, h->cycle) || h->pending || h->held_count);
+  *busy_now = (svBit)(busy(h, h->cycle) || h->held_count);
 }
 
 int ktm_counter(void *vh, int index)

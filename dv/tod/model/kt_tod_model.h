@@ -75,19 +75,11 @@ void ktm_copy(void *dst, void *src);
 /* Time-domain reset: cycle 0 is the next cycle run */
 void ktm_reset(void *h);
 
-/* Cycle in which the servo's results act, as a delay after the sample cycle
- * s, from 1 to KTM_SERVO_BUSY (16 in a new handle, kept by a reset). The
- * servo step executes in cycle s + delay, so it shows in T(s + delay + 1),
- * and the new adjustment is A(s + delay + 1) on. The delay is read in every
- * cycle, so a change also moves the results of a sample already taken, and
- * results whose cycle has passed act in the next cycle run. */
-void ktm_servo_delay(void *h, int delay);
-
 /* 1 when both handles hold the same whole state, hidden parts included
  * (slew count, synchronizer, filter and arming, holdoff and missing-pulse
  * references, edges in flight, overtaking steps, held sample commands,
  * pending servo results, register image, output pipeline, 1PPS output
- * enable and last u seconds), with the same cycle count and servo delay.
+ * enable and last u seconds), with the same cycle count.
  * Events and ktm_last_edge are not compared. */
 int ktm_same(void *a, void *b);
 
@@ -171,9 +163,11 @@ int ktm_events_all(void *h);
  * Status
  * ===========================================================================
  */
-/* Servo after every sample and command so far (the values the status
- * registers show once the busy time is over). adj is the adjustment in use
- * as ADJ shows it, so with the servo off the clamped manual one. */
+/* Servo registers as held in the next cycle: a sample taken in cycle s
+ * changes them in s + 17, its step executes in s + 4. adj is the adjustment
+ * in use in the next cycle as ADJ shows it, so with the servo off the
+ * clamped manual one. busy is high from s + 1 to s + 16 and while a sample
+ * command is held. */
 void ktm_servo(void *h, int *state, int *lock_count, long long *integ,
                long long *adj, long long *sample, svBit *busy);
 
@@ -202,8 +196,8 @@ void ktm_last_edge(void *h, unsigned long long *raw_sec, int *raw_ns,
 long long ktm_scale(int mantissa, int shift, long long x);
 
 /* One servo sample e (2^-16 ns, before the clamp to E) applied at once to
- * the servo of h under its configuration in use, without the busy time and
- * without acting on the time of day. Returns 1 when the servo steps, with
+ * the servo registers of h under its configuration in use, counters
+ * included, without the busy time and without acting on the time of day. Returns 1 when the servo steps, with
  * step_offset the offset it applies. clamped is 1 when I' or A' was
  * clamped. */
 int ktm_servo_sample(void *h, long long e, long long *step_offset,

@@ -33,8 +33,6 @@ package ktm_dpi_pkg;
 
   import "DPI-C" function void ktm_reset(input chandle h);
 
-  import "DPI-C" function void ktm_servo_delay(input chandle h, input int delay);
-
   import "DPI-C" function int ktm_same(input chandle a, input chandle b);
 
   // ==========================================================================
