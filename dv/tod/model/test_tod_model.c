@@ -935,27 +935,40 @@ static void test_servo_arithmetic(void)
  * Servo timing, modes and holdover
  * ===========================================================================
  */
+static long long adj_of_last_cycle(void *h)
+{
+  long long adj;
+  long long slew;
+  unsigned long long low;
+  int high;
+  ktm_increment(h, &low, &high, &adj, &slew);
+  return adj;
+}
+
+static void idles(void *h, int n)
+{
+  int i;
+  for (i = 0; i < n; i++) {
+    idle(h);
+  }
+}
+
 static void test_servo_timing(void)
 {
   void *h = ktm_new();
   config_t c;
   int m;
-  long long adj;
-  long long slew;
-  unsigned long long low;
-  int high;
   int lock;
   long long integ;
   long long servo_adj;
   u128 before;
-  int delay;
+  int wrong;
 
   config_reset(&c);
   c.freq_adj = 4000;
   c.freq_limit = 1ull << 40;
   use(h, &c);
-  idle(h);
-  idle(h);
+  idles(h, 2);
   c.servo_mode = KTM_MODE_SOFTWARE;
   c.kp_mantissa = 1;
   c.ki_mantissa = 1;
@@ -965,86 +978,72 @@ static void test_servo_timing(void)
   c.lock_count = 3;
   use(h, &c);
   idle(h);
-  ktm_increment(h, &low, &high, &adj, &slew);
-  check(adj == 4000, "manual adjustment while the mode change lands");
-  idle(h);
+  check(adj_of_last_cycle(h) == 4000, "manual adjustment in the first cycle of the mode");
   servo_values(h, &lock, &integ, &servo_adj);
   check(servo_state(h) == KTM_STATE_ACQUIRING && integ == 4000 && servo_adj == 4000,
-        "off to software: I and A take the manual adjustment");
-  ktm_increment(h, &low, &high, &adj, &slew);
-  check(adj == 4000, "rate does not jump at the mode change");
-
-  /* sample in cycle s acts at s + delay */
-  for (delay = 1; delay <= 16; delay += 5) {
-    uint64_t s;
-    ktm_servo_delay(h, delay);
-    for (m = 0; m < 20; m++) {
-      idle(h);
-    }
-    s = ktm_cycles(h);
-    sample_command(h, -100);
-    check(ktm_events(h) & KTM_EV_SAMPLE, "sample taken in its cycle");
-    servo_values(h, &lock, &integ, &servo_adj);
-    for (m = 1; m <= delay; m++) {
-      idle(h);
-      ktm_increment(h, &low, &high, &adj, &slew);
-      if (!check(adj != servo_adj, "delay %d: old adjustment in cycle s + %d", delay, m)) {
-        break;
-      }
-    }
-    idle(h);
-    ktm_increment(h, &low, &high, &adj, &slew);
-    check(adj == servo_adj, "delay %d: new adjustment from cycle s + %d", delay, delay + 1);
-    check(ktm_cycles(h) == s + delay + 2, "cycle count");
-  }
-
-  /* servo step executes in s + delay and shows in T(s + delay + 1) */
-  ktm_servo_delay(h, 16);
+        "off to software in the next cycle: acquiring, I and A the manual one");
+  idle(h);
+  check(adj_of_last_cycle(h) == 4000, "rate does not jump at the mode change");
   load_command(h, 1000, 0, 0);
-  for (m = 0; m < 20; m++) {
+
+  /* results of a sample in s act together in s + 17 */
+  idles(h, 20);
+  sample_command(h, -100);
+  check(ktm_events(h) & KTM_EV_SAMPLE, "sample taken in its cycle");
+  wrong = 0;
+  for (m = 1; m <= 16; m++) {
     idle(h);
+    servo_values(h, &lock, &integ, &servo_adj);
+    wrong += adj_of_last_cycle(h) != 4000;
+    if (m < 16) {
+      wrong += servo_state(h) != KTM_STATE_ACQUIRING || integ != 4000 || lock != 0;
+    }
   }
+  check(wrong == 0, "servo holds in s + 1 to s + 16: %d cycles differ", wrong);
+  check(servo_state(h) == KTM_STATE_TRACKING && integ == 4100 && servo_adj == 4200 &&
+        lock == 1, "new state, I, A and lock count in s + 17");
+  idle(h);
+  check(adj_of_last_cycle(h) == 4200, "A(s + 17) is the new adjustment");
+
+  /* servo step executes in s + 4 */
+  idles(h, 20);
   sample_command(h, (int64_t)2 << 30);
   servo_values(h, &lock, &integ, &servo_adj);
-  for (m = 1; m < 16; m++) {
+  for (m = 1; m < 4; m++) {
     idle(h);
-    check(!(ktm_events(h) & KTM_EV_SERVO_STEP), "no servo step before s + 16");
+    check(!(ktm_events(h) & KTM_EV_SERVO_STEP), "no servo step before s + 4");
   }
   before = tod_total(h);
   idle(h);
-  check(ktm_events(h) & KTM_EV_SERVO_STEP, "servo step in s + 16");
-  check(tod_total(h) == before + PERIOD_NOMINAL + (u128)servo_adj -
-        ((u128)2 << 62), "servo step of -e applied");
-  check(servo_state(h) == KTM_STATE_ACQUIRING, "servo step: acquiring");
-  check(ktm_counter(h, KTM_CNT_SERVO_STEPS) == 1, "servo step counted");
+  check(ktm_events(h) & KTM_EV_SERVO_STEP, "servo step in s + 4");
+  check(tod_total(h) == before + PERIOD_NOMINAL + (u128)servo_adj - ((u128)2 << 62),
+        "servo step of -e applied");
+  check(servo_state(h) == KTM_STATE_TRACKING && ktm_counter(h, KTM_CNT_SERVO_STEPS) == 0,
+        "state and step count wait for s + 17");
+  idles(h, 12);
+  check(servo_state(h) == KTM_STATE_ACQUIRING && ktm_counter(h, KTM_CNT_SERVO_STEPS) == 1,
+        "servo step: acquiring and counted in s + 17");
 
-  /* a step command in the servo step's cycle goes first */
-  for (m = 0; m < 20; m++) {
-    idle(h);
-  }
+  /* a step command in s + 4 goes first, the servo's step in s + 5 */
+  idles(h, 20);
   sample_command(h, (int64_t)3 << 30);
-  for (m = 1; m < 16; m++) {
-    idle(h);
-  }
+  idles(h, 3);
   before = tod_total(h);
+  servo_values(h, &lock, &integ, &servo_adj);
   step_command(h, 1000);
   check(!(ktm_events(h) & KTM_EV_SERVO_STEP), "servo step gives way to a step command");
   check(tod_total(h) == before + PERIOD_NOMINAL + (u128)servo_adj + ((u128)1000 << 32),
         "step command alone in its cycle");
   before = tod_total(h);
   idle(h);
-  check(ktm_events(h) & KTM_EV_SERVO_STEP, "servo step in the next cycle");
-  check(tod_total(h) == before + PERIOD_NOMINAL + (u128)servo_adj -
-        ((u128)3 << 62), "both steps act");
+  check(ktm_events(h) & KTM_EV_SERVO_STEP, "servo step in s + 5");
+  check(tod_total(h) == before + PERIOD_NOMINAL + (u128)servo_adj - ((u128)3 << 62),
+        "both steps act");
 
-  /* load in the servo step's cycle: servo step next, on the loaded time */
-  for (m = 0; m < 20; m++) {
-    idle(h);
-  }
+  /* load in s + 4: servo step in s + 5, on the loaded time */
+  idles(h, 20);
   sample_command(h, -((int64_t)5 << 30));
-  for (m = 1; m < 16; m++) {
-    idle(h);
-  }
+  idles(h, 3);
   load_command(h, 77, 500, 0);
   check(tod_total(h) == (u128)77 * SEC48 + ((u128)500 << 48), "load wins its cycle");
   idle(h);
@@ -1052,16 +1051,12 @@ static void test_servo_timing(void)
         (u128)servo_adj + ((u128)5 << 62), "servo step applied to the loaded time");
 
   /* sample command while busy waits for the end of the busy time */
-  for (m = 0; m < 20; m++) {
-    idle(h);
-  }
+  idles(h, 20);
   {
     uint64_t s = ktm_cycles(h);
     int taken_at = -1;
     sample_command(h, 10);
-    for (m = 1; m <= 5; m++) {
-      idle(h);
-    }
+    idles(h, 5);
     sample_command(h, 20);
     check(ktm_events(h) & KTM_EV_SAMPLE_WAIT, "sample command held while busy");
     for (m = 7; m < 30; m++) {
@@ -1076,82 +1071,108 @@ static void test_servo_timing(void)
   /* step and load commands in the busy time act after the sample */
   c.lock_count = 1;
   use(h, &c);
-  for (m = 0; m < 20; m++) {
-    idle(h);
-  }
+  idles(h, 20);
   sample_command(h, 0);
+  idles(h, 17);
   check(servo_state(h) == KTM_STATE_LOCKED, "locked on one sample");
+  step_command(h, 5);
+  check(servo_state(h) == KTM_STATE_TRACKING, "step command outside the busy time: "
+        "tracking in the next cycle");
+  idles(h, 20);
+  sample_command(h, 0);
   idle(h);
   step_command(h, 5);
-  check(servo_state(h) == KTM_STATE_TRACKING, "step command in the busy time: tracking");
-  for (m = 0; m < 20; m++) {
-    idle(h);
-  }
+  idles(h, 14);
+  check(servo_state(h) == KTM_STATE_TRACKING, "state holds in the busy time");
+  idle(h);
+  check(servo_state(h) == KTM_STATE_TRACKING,
+        "step command in the busy time applied after the sample's lock");
+  idles(h, 20);
   sample_command(h, 0);
-  load_command(h, 1, 0, 0);
-  check(servo_state(h) == KTM_STATE_TRACKING, "load command: locked to tracking");
-  servo_values(h, &lock, &integ, &servo_adj);
-  check(lock == 0, "load command clears the lock count");
-  for (m = 0; m < 20; m++) {
-    idle(h);
+  idles(h, 17);
+  check(servo_state(h) == KTM_STATE_LOCKED, "locked by a sample alone");
+  {
+    uint64_t s;
+    idles(h, 20);
+    s = ktm_cycles(h);
+    sample_command(h, 0);
+    idles(h, 2);
+    load_command(h, 1, 0, 0);
+    idles(h, (int)(s + 17 - ktm_cycles(h)));
+    servo_values(h, &lock, &integ, &servo_adj);
+    check(servo_state(h) == KTM_STATE_TRACKING && lock == 0,
+          "load command in the busy time: tracking, lock count 0");
   }
+  idles(h, 20);
   step_command(h, 5);
+  idle(h);
   check(servo_state(h) == KTM_STATE_TRACKING, "step command keeps tracking");
 
-  /* software to 1PPS mode: acquiring, I and A kept */
+  /* mode change in the busy time waits for the sample */
+  idles(h, 20);
   servo_values(h, &lock, &integ, &servo_adj);
   {
     long long integ_before = integ;
-    long long adj_before = servo_adj;
+    uint64_t s = ktm_cycles(h);
+    sample_command(h, -1000);
     c.servo_mode = KTM_MODE_PPS;
     use(h, &c);
-    idle(h);
-    check(servo_state(h) == KTM_STATE_TRACKING, "mode change acts a cycle later");
-    idle(h);
+    idles(h, 16);
+    check(servo_state(h) == KTM_STATE_ACQUIRING && ktm_cycles(h) == s + 17,
+          "software to 1PPS after the sample: acquiring in s + 17");
     servo_values(h, &lock, &integ, &servo_adj);
-    check(servo_state(h) == KTM_STATE_ACQUIRING && integ == integ_before &&
-          servo_adj == adj_before, "software to 1PPS: acquiring, I and A kept");
+    check(integ == integ_before + 1000, "the sample's integrator is kept");
+    ktm_events_all(h);
     sample_command(h, 1000000);
+    idles(h, 18);
     servo_values(h, &lock, &integ, &servo_adj);
-    check(integ == integ_before && !(ktm_events(h) & KTM_EV_SAMPLE),
+    check(integ == integ_before + 1000 && !(ktm_events_all(h) & KTM_EV_SAMPLE),
           "sample command has no effect in 1PPS mode");
   }
 
-  /* limit change clamps I and A without counting */
+  /* limit cut: clamp in the busy time, and again after the sample */
+  c.servo_mode = KTM_MODE_SOFTWARE;
+  use(h, &c);
+  idles(h, 2);
   {
     int clamps = ktm_counter(h, KTM_CNT_FREQ_CLAMPS);
-    c.servo_mode = KTM_MODE_SOFTWARE;
-    use(h, &c);
-    idle(h);
-    idle(h);
     sample_command(h, -((int64_t)1 << 20));
-    for (m = 0; m < 20; m++) {
-      idle(h);
-    }
+    idles(h, 17);
     servo_values(h, &lock, &integ, &servo_adj);
-    check(integ > 10 && servo_adj > 10, "positive I and A before the limit cut");
-    c.freq_limit = 10;
+    check(integ > 1000 && servo_adj > 1000, "I and A above 1000 before the limit cut");
+    sample_command(h, -((int64_t)1 << 20));
+    idles(h, 3);
+    c.freq_limit = 1000;
     use(h, &c);
     idle(h);
-    idle(h);
     servo_values(h, &lock, &integ, &servo_adj);
-    check(integ == 10 && servo_adj == 10, "limit cut clamps I and A");
-    check(ktm_counter(h, KTM_CNT_FREQ_CLAMPS) == clamps, "limit clamp not counted");
-    ktm_increment(h, &low, &high, &adj, &slew);
-    check(adj == 10, "adjustment in use clamped");
+    check(integ == 1000 && servo_adj == 1000, "limit cut clamps I and A in the busy time");
+    idles(h, 12);
+    servo_values(h, &lock, &integ, &servo_adj);
+    check(integ == 1000 && servo_adj == 1000,
+          "sample computed with the old limit is clamped to the new one");
+    check(ktm_counter(h, KTM_CNT_FREQ_CLAMPS) == clamps,
+          "limit clamp not counted, the sample under the old limit not clamped");
+    check(adj_of_last_cycle(h) == 1000, "adjustment in use within the new limit");
   }
 
-  /* to off: integrator 0, manual adjustment */
-  c.servo_mode = 3;
-  c.freq_adj = -7;
-  use(h, &c);
-  idle(h);
-  idle(h);
-  servo_values(h, &lock, &integ, &servo_adj);
-  check(servo_state(h) == KTM_STATE_OFF && integ == 0 && servo_adj == -7,
-        "mode 3 is off: state off, I 0, manual A");
-  ktm_increment(h, &low, &high, &adj, &slew);
-  check(adj == -7, "manual adjustment in use");
+  /* mode to off in the busy time: manual A at once, servo off after it */
+  {
+    uint64_t s = ktm_cycles(h);
+    sample_command(h, 5);
+    c.servo_mode = 3;
+    c.freq_adj = -7;
+    use(h, &c);
+    idle(h);
+    idle(h);
+    check(adj_of_last_cycle(h) == -7, "manual adjustment in use once the mode is off");
+    idles(h, (int)(s + 16 - ktm_cycles(h)));
+    check(servo_state(h) != KTM_STATE_OFF, "off waits for the sample");
+    idle(h);
+    servo_values(h, &lock, &integ, &servo_adj);
+    check(servo_state(h) == KTM_STATE_OFF && integ == 0 && servo_adj == -7,
+          "mode 3 is off: state off, I 0, manual A");
+  }
   ktm_free(h);
 }
 
@@ -1217,12 +1238,15 @@ static void idle_until(void *h, unsigned long long cycle)
 }
 
 /* Edge whose capture c has tod_o(c) = T(c - 4) on a whole second, at 10,000
- * cycles a second, with F = 4 */
+ * cycles a second, with F = 4, and the busy time after its decision */
 static edge_result_t edge_at_second(void *h, unsigned long long second, int late)
 {
   unsigned long long k = second * 10000 + 4 - 6 + (unsigned long long)late;
+  edge_result_t r;
   ktm_run(h, k - ktm_cycles(h));
-  return plain_pulse(h, 4);
+  r = plain_pulse(h, 4);
+  ktm_run(h, KTM_SERVO_BUSY + 1);
+  return r;
 }
 
 static void test_pps_in(void)
@@ -1493,6 +1517,114 @@ static void test_pps_in(void)
   check(servo_state(h) == KTM_STATE_ACQUIRING && ktm_counter(h, KTM_CNT_PPS_MISSING) > 3,
         "missing pulses counted without holdover in software mode");
 
+  /* a 1PPS sample reaching a servo busy with a software sample is ignored */
+  {
+    unsigned long long k = 20 * 10000 + 4 - 6 + 3;
+    int accepted = ktm_counter(h, KTM_CNT_PPS_ACCEPTED);
+    int i;
+    int ignored = 0;
+    long long sample;
+    int state;
+    int lock;
+    long long integ;
+    long long adj;
+    svBit busy_now;
+    ktm_run(h, k - ktm_cycles(h));
+    for (i = 0; i < 40; i++) {
+      if (i == 9) {
+        c.servo_mode = KTM_MODE_PPS;
+        use(h, &c);
+      }
+      if (i == 8) {
+        ktm_cycle(h, KTM_CMD_SAMPLE, 12345, 0, 0, 0, 0);
+      } else {
+        idle_level(h, i < 4);
+      }
+      if (ktm_events(h) & KTM_EV_ACCEPTED) {
+        ignored = !(ktm_events(h) & KTM_EV_SAMPLE) && i == 13;
+      }
+    }
+    ktm_servo(h, &state, &lock, &integ, &adj, &sample, &busy_now);
+    check(ignored && ktm_counter(h, KTM_CNT_PPS_ACCEPTED) == accepted + 1,
+          "1PPS sample in a software sample's busy time counted, not taken");
+    check(sample == 12345 && !busy_now, "only the software sample acted");
+  }
+
+  /* missing pulses in the busy time act after the sample */
+  {
+    unsigned long long k = 21 * 10000 + 4 - 6 + 3;
+    int i;
+    long long d = -1;
+    long long e = 0;
+    ktm_run(h, k - 40 - ktm_cycles(h));
+    c.pps_timeout = 1000000;
+    use(h, &c);
+    idle_level(h, 0);
+    idle_level(h, 0);
+    check(servo_state(h) == KTM_STATE_HOLDOVER, "short timeout: holdover at once");
+    ktm_run(h, k - ktm_cycles(h));
+    for (i = 0; i < 40; i++) {
+      idle_level(h, i < 4);
+      if (ktm_events(h) & KTM_EV_ACCEPTED) {
+        unsigned long long raw_sec;
+        unsigned long long comp_sec;
+        int raw_ns;
+        int raw_frac;
+        int comp_ns;
+        int comp_frac;
+        svBit accepted;
+        d = (long long)ktm_cycles(h) - 1;
+        ktm_last_edge(h, &raw_sec, &raw_ns, &raw_frac, &comp_sec, &comp_ns, &comp_frac, &e,
+                      &accepted);
+      }
+      if (d >= 0 && (long long)ktm_cycles(h) == d + 4 + 1) {
+        check(ktm_events(h) & KTM_EV_MISSING, "missing pulse in d + 4");
+      }
+      if (d >= 0 && (long long)ktm_cycles(h) == d + 16) {
+        check(servo_state(h) == KTM_STATE_HOLDOVER, "state held in the busy time");
+      }
+      if (d >= 0 && (long long)ktm_cycles(h) == d + 17) {
+        int state;
+        int lock;
+        long long integ;
+        long long adj;
+        long long sample;
+        svBit busy_now;
+        ktm_servo(h, &state, &lock, &integ, &adj, &sample, &busy_now);
+        check(state == KTM_STATE_HOLDOVER && adj == integ && sample == e && lock == 0,
+              "sample's change, then holdover, in d + 17");
+      }
+    }
+    check(d >= 0, "edge decided");
+    c.pps_timeout = 1500000000u;
+    use(h, &c);
+  }
+
+  /* window and holdoff of the capture cycle */
+  {
+    unsigned long long k = 23 * 10000 + 4 - 6 + 3;
+    int i;
+    int accepted = 0;
+    r = edge_at_second(h, 22, 3);
+    check(servo_state(h) == KTM_STATE_LOCKED, "locked again");
+    c.pps_window = 1000000;
+    use(h, &c);
+    ktm_run(h, k - ktm_cycles(h));
+    for (i = 0; i < 20; i++) {
+      if (i == 7) {
+        c.pps_window = 1;
+        c.pps_holdoff = 0xFFFFFFFFu;
+        use(h, &c);
+      }
+      idle_level(h, i < 4);
+      accepted |= (ktm_events(h) & KTM_EV_ACCEPTED) != 0;
+    }
+    check(accepted, "window and holdoff changed after the capture do not apply");
+    c.pps_window = 1000;
+    c.pps_holdoff = 0;
+    use(h, &c);
+  }
+
   /* counter clear loses the events of its cycle */
   ktm_clear_counters(h);
   idle_level(h, 0);
@@ -1615,13 +1747,13 @@ static void test_run_and_copies(void)
   int round;
   int wrong = 0;
   int wrong_events = 0;
-  for (round = 0; round < 12; round++) {
+  for (round = 0; round < 24; round++) {
     void *a = ktm_new();
     void *b;
     config_t c;
     int m;
     config_reset(&c);
-    c.period_ns = rnd(3) == 0 ? 100000 + rnd(900000) : 2 + rnd(10);
+    c.period_ns = round % 2 ? 100000 + rnd(900000) : 2 + rnd(10);
     c.period_frac = rnd64() & 0xFFFFFFFFFFFFull;
     c.freq_adj = rnd_range(-100000000, 100000000);
     c.freq_limit = 1ull << 40;
@@ -1646,11 +1778,15 @@ static void test_run_and_copies(void)
       int step;
       ktm_events_all(a);
       ktm_events_all(b);
-      for (step = 0; step < 5; step++) {
-        uint64_t n = 1 + rnd(step == 4 ? 2000000 : 300000);
+      for (step = 0; step < 8; step++) {
+        uint64_t n = 1 + rnd(step == 4 ? 2000000 : 200000);
         ports_t pa;
         ports_t pb;
         uint64_t i;
+        c.pps_out_en = (int)rnd(2);
+        c.pps_out_width = (uint32_t)rnd(1000000000);
+        use(a, &c);
+        use(b, &c);
         for (i = 0; i < n; i++) {
           ktm_cycle(a, KTM_CMD_NONE, 0, 0, 0, 0, (svBit)(step == 2));
         }
@@ -1710,7 +1846,6 @@ static void test_run_and_copies(void)
     c.servo_mode = KTM_MODE_SOFTWARE;
     c.period_ns = 5;
     use(h, &c);
-    ktm_servo_delay(h, 3);
     ktm_write_reg(h, 0x010, 9);
     idle(h);
     load_command(h, 1, 2, 3);
