@@ -2009,8 +2009,12 @@ The command is busy from the write until a status copy returns its number.
 ``BUSY`` is high while any of the following holds: a command is pending, the
 time domain is in reset (``IN_RESET``), the register file has no valid status
 copy, the status copy shows the time domain not configured, or the status
-copy's ``EXECUTED`` differs from ``SEQ``. A command write while ``BUSY`` is high
-gets ``PSLVERR``, changes nothing and is counted in ``CMD_ERRORS``.
+copy's ``EXECUTED`` differs from ``SEQ``, or no status copy has landed since
+``IN_RESET`` was last high. The last condition covers a time-domain reset too
+short for the status copy to turn invalid. A command write while ``BUSY`` is
+high gets ``PSLVERR``, changes nothing and is counted in ``CMD_ERRORS``.
+``BUSY``, the code and the operands are judged at the edge that ends the setup
+phase of the write.
 
 A command is pending from its write until a valid status copy returns
 ``EXECUTED`` equal to ``SEQ`` with the time domain configured. If ``IN_RESET``
@@ -2210,7 +2214,10 @@ integrator and adjustment hold except for the clamp to a new limit of section
 in cycle ``s+17``, after the sample's own change. Then a mode change is
 judged from the mode in use before the sample to the mode in use in cycle
 ``s+16``, with the ``FREQ_ADJ`` and ``L`` of that cycle, and last the integrator
-and adjustment are clamped to ``L(s+16)`` without being counted.
+and adjustment are clamped to ``L(s+16)`` without being counted. A missing
+pulse of the busy time counts only if 1PPS mode was in use in its cycle, so a
+servo can end a busy time in holdover with software mode in use, where it
+stays until its next sample.
 
 Outside the busy time, changes that meet in one cycle are taken in this order:
 a sample, which starts the busy time so that the other changes of its cycle
@@ -2390,7 +2397,9 @@ The time domain reports itself configured while it holds a valid copy.
 -----------------
 
 The register file counts ``pclk_i`` cycles since the last status copy or since
-``prst_ni`` rose. ``STALLED`` is high while the count is greater than
+``prst_ni`` rose. The count is 0 in the cycle in which a status copy lands and
+in the first cycle after ``prst_ni`` rises, and grows by one in every cycle
+after that. ``STALLED`` is high while the count is greater than
 ``STALL_TIMEOUT``. A stopped ``clk_i`` or a time domain held in reset
 therefore shows as stalled, while the APB port goes on reading the last copy.
 
@@ -2706,8 +2715,9 @@ The status levels are listed below.
      - ``SERVO_STATE``
      - servo state code of section 27.4, as of the status copy
 
-The levels taken from the status copy, the time-domain counters and the
-registers of sections 31.6 and 31.7 read 0 while ``MIRROR_VALID`` is low.
+The levels taken from the status copy, ``EXECUTED``, the time-domain counters
+and the registers of sections 31.6 and 31.7 read 0 while ``MIRROR_VALID`` is
+low, the held words of a group included.
 
 The bits of ``INT_STATUS`` are listed below.
 
@@ -2756,7 +2766,8 @@ clears the counters. An event in the cycle of a clear is lost.
 
 ``CMD_DROPPED`` and ``CMD_ERRORS`` are counted in the register file. A write of
 1 to ``COUNTER_CLEAR`` bit 1 clears them at once, and a register reset clears
-them.
+them. A drop or a refused write in the cycle of that clear is not counted,
+while its level and event are still set.
 
 31.6 Coherent reads
 -------------------
@@ -2774,7 +2785,8 @@ below, first register first.
 * ``INTEG_LO``, ``INTEG_HI``.
 
 The holding registers return to 0 with ``prst_ni`` and keep their values across
-a time-domain reset. The time of day and time bus pair is a copy of
+a time-domain reset, and they read 0 while ``MIRROR_VALID`` is low. A read of a
+group's first word while ``MIRROR_VALID`` is low loads zeros. The time of day and time bus pair is a copy of
 ``tod_o`` and ``time_o`` in one cycle, so software relates the two times
 through it.
 
@@ -2833,8 +2845,8 @@ The outcome of requests that meet on one register or resource is listed below.
    * - Command write while ``BUSY``
      - ``PSLVERR``, refused
    * - Command write and ``rst_ni`` falling
-     - Refused if ``IN_RESET`` is already high in the access phase. Otherwise
-       accepted, then dropped
+     - Refused if ``IN_RESET`` is high at the edge that ends the setup phase.
+       Otherwise accepted, then dropped
    * - Configuration write with ``APPLY`` clear
      - Stored, not in use until ``APPLY`` is set
    * - Counter clear reaching the time domain in the cycle of an event
