@@ -4,22 +4,22 @@
 module kt_tod_pps_in
   import kt_tod_pkg::*;
 (
-    input  logic                               clk_i,
-    input  logic                               rst_ni,
-    input  logic                               pps_i,
-    input  kt_tod_cfg_t                        cfg_i,
-    input  kt_tod_state_e                      servo_state_i,
-    input  kt_tod_time_t                       tod_i,
-    input  logic           [KT_TOD_TIME_W-1:0] time_i,
-    input  kt_tod_event_t                      event_i,
-    input  logic                               clear_i,
-    output kt_tod_sample_t                     sample_o,
-    output logic                               missing_o,
-    output kt_tod_time_t                       capture_o,
-    output logic           [ KT_TOD_CNT_W-1:0] accepted_o,
-    output logic           [ KT_TOD_CNT_W-1:0] rejected_o,
-    output logic           [ KT_TOD_CNT_W-1:0] glitched_o,
-    output logic           [ KT_TOD_CNT_W-1:0] missed_o
+  input  logic                               clk_i,
+  input  logic                               rst_ni,
+  input  logic                               pps_i,
+  input  kt_tod_cfg_t                        cfg_i,
+  input  kt_tod_state_e                      servo_state_i,
+  input  kt_tod_time_t                       tod_i,
+  input  logic           [KT_TOD_TIME_W-1:0] time_i,
+  input  kt_tod_event_t                      event_i,
+  input  logic                               clear_i,
+  output kt_tod_sample_t                     sample_o,
+  output logic                               missing_o,
+  output kt_tod_time_t                       capture_o,
+  output logic           [ KT_TOD_CNT_W-1:0] accepted_o,
+  output logic           [ KT_TOD_CNT_W-1:0] rejected_o,
+  output logic           [ KT_TOD_CNT_W-1:0] glitched_o,
+  output logic           [ KT_TOD_CNT_W-1:0] missed_o
 );
 
   `include "kt_assert.svh"
@@ -37,8 +37,8 @@ module kt_tod_pps_in
   localparam logic signed [XS_W-1:0] SECOND = XS_W'(KT_TOD_NS_PER_SEC) <<< KT_TOD_OFRAC_W;
   localparam logic signed [XS_W-1:0] HALF   = SECOND >>> 1;
 
-  // Edge pipeline: capture in cycle c, slot written at the end of c + 1,
-  // final value formed in c + 6 and the edge decided in d = c + 7
+  // Edge pipeline: capture in cycle c, slot written at the end of c + 1 and
+  // read in c + 5, final value formed in c + 6, decision in d = c + 7
   localparam int unsigned DECIDE_DELAY = KT_TOD_PPS_DECIDE_DELAY;
   localparam int unsigned TAG_DEPTH    = 5;
   localparam int unsigned NUM_SLOTS    = 3;
@@ -162,13 +162,13 @@ module kt_tod_pps_in
   logic             edge_q;
 
   kt_cdc_sync #(
-      .WIDTH      (1),
-      .RESET_VALUE(1'b1)
+    .WIDTH      (1),
+    .RESET_VALUE(1'b1)
   ) u_pps_sync (
-      .clk_i (clk_i),
-      .rst_ni(rst_ni),
-      .d_i   (pps_i),
-      .q_o   (level)
+    .clk_i (clk_i),
+    .rst_ni(rst_ni),
+    .d_i   (pps_i),
+    .q_o   (level)
   );
 
   assign filter_width = (cfg_i.pps_filter == '0) ? RUN_W'(1) : cfg_i.pps_filter;

@@ -4,23 +4,23 @@
 module kt_tod_servo
   import kt_tod_pkg::*;
 (
-    input  logic                                clk_i,
-    input  logic                                rst_ni,
-    input  kt_tod_cfg_t                         cfg_i,
-    input  logic           [KT_TOD_LIMIT_W-1:0] freq_limit_i,
-    input  kt_tod_sample_t                      pps_sample_i,
-    input  logic                                pps_missing_i,
-    input  kt_tod_sample_t                      sw_sample_i,
-    input  kt_tod_event_t                       event_i,
-    input  logic                                clear_i,
-    output logic signed    [  KT_TOD_ADJ_W-1:0] adj_o,
-    output kt_tod_step_t                        step_o,
-    output logic                                busy_o,
-    output kt_tod_state_e                       state_o,
-    output logic signed    [  KT_TOD_ERR_W-1:0] sample_o,
-    output logic signed    [  KT_TOD_ADJ_W-1:0] integ_o,
-    output logic           [  KT_TOD_CNT_W-1:0] steps_o,
-    output logic           [  KT_TOD_CNT_W-1:0] clamps_o
+  input  logic                                clk_i,
+  input  logic                                rst_ni,
+  input  kt_tod_cfg_t                         cfg_i,
+  input  logic           [KT_TOD_LIMIT_W-1:0] freq_limit_i,
+  input  kt_tod_sample_t                      pps_sample_i,
+  input  logic                                pps_missing_i,
+  input  kt_tod_sample_t                      sw_sample_i,
+  input  kt_tod_event_t                       event_i,
+  input  logic                                clear_i,
+  output logic signed    [  KT_TOD_ADJ_W-1:0] adj_o,
+  output kt_tod_step_t                        step_o,
+  output logic                                busy_o,
+  output kt_tod_state_e                       state_o,
+  output logic signed    [  KT_TOD_ERR_W-1:0] sample_o,
+  output logic signed    [  KT_TOD_ADJ_W-1:0] integ_o,
+  output logic           [  KT_TOD_CNT_W-1:0] steps_o,
+  output logic           [  KT_TOD_CNT_W-1:0] clamps_o
 );
 
   `include "kt_assert.svh"
