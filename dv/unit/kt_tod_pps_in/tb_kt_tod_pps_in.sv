@@ -59,22 +59,22 @@ module tb_kt_tod_pps_in;
   logic           [ KT_TOD_CNT_W-1:0] missed;
 
   kt_tod_pps_in u_pps_in (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .pps_i        (pps),
-      .cfg_i        (cfg),
-      .servo_state_i(servo_state),
-      .tod_i        (tod_early),
-      .time_i       (time_early),
-      .event_i      (tod_event),
-      .clear_i      (clear),
-      .sample_o     (sample),
-      .missing_o    (missing),
-      .capture_o    (capture),
-      .accepted_o   (accepted),
-      .rejected_o   (rejected),
-      .glitched_o   (glitched),
-      .missed_o     (missed)
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .pps_i        (pps),
+    .cfg_i        (cfg),
+    .servo_state_i(servo_state),
+    .tod_i        (tod_early),
+    .time_i       (time_early),
+    .event_i      (tod_event),
+    .clear_i      (clear),
+    .sample_o     (sample),
+    .missing_o    (missing),
+    .capture_o    (capture),
+    .accepted_o   (accepted),
+    .rejected_o   (rejected),
+    .glitched_o   (glitched),
+    .missed_o     (missed)
   );
 
   `include "tb_unit.svh"

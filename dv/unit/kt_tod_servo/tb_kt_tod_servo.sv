@@ -59,23 +59,23 @@ module tb_kt_tod_servo;
   logic           [  KT_TOD_CNT_W-1:0] clamps;
 
   kt_tod_servo u_servo (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .cfg_i        (cfg),
-      .freq_limit_i (limit),
-      .pps_sample_i (pps_sample),
-      .pps_missing_i(pps_missing),
-      .sw_sample_i  (sw_sample),
-      .event_i      (tod_event),
-      .clear_i      (clear),
-      .adj_o        (adj),
-      .step_o       (step),
-      .busy_o       (busy),
-      .state_o      (state),
-      .sample_o     (last_sample),
-      .integ_o      (integ),
-      .steps_o      (steps),
-      .clamps_o     (clamps)
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .cfg_i        (cfg),
+    .freq_limit_i (limit),
+    .pps_sample_i (pps_sample),
+    .pps_missing_i(pps_missing),
+    .sw_sample_i  (sw_sample),
+    .event_i      (tod_event),
+    .clear_i      (clear),
+    .adj_o        (adj),
+    .step_o       (step),
+    .busy_o       (busy),
+    .state_o      (state),
+    .sample_o     (last_sample),
+    .integ_o      (integ),
+    .steps_o      (steps),
+    .clamps_o     (clamps)
   );
 
   `include "tb_unit.svh"
