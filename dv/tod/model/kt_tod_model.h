@@ -149,8 +149,9 @@ void ktm_tod(void *h, unsigned long long *sec, int *ns,
              unsigned long long *frac);
 void ktm_time_bus(void *h, unsigned long long *upper, int *lower);
 
-/* Increment terms of the last cycle run: P + A + S in 2^-48 ns as a 68-bit
- * value in two words, and A and S alone */
+/* Increment terms of the last cycle run: P + A + S in 2^-48 ns, signed,
+ * as its low 64 bits and the bits above them (all ones when a period cut
+ * under a lagging adjustment makes it negative), and A and S alone */
 void ktm_increment(void *h, unsigned long long *low, int *high,
                    long long *adj, long long *slew);
 

@@ -212,6 +212,14 @@ static void servo_values(void *h, int *lock, long long *integ, long long *adj)
   ktm_servo(h, &state, lock, integ, adj, &sample, &busy);
 }
 
+static void idles(void *h, int n)
+{
+  int i;
+  for (i = 0; i < n; i++) {
+    idle(h);
+  }
+}
+
 /* ===========================================================================
  * Reference arithmetic, written apart from the model
  * ===========================================================================
@@ -702,6 +710,27 @@ static void test_counter_cases(void)
   idle(h);
   ktm_increment(h, &low, &high, &adj, &slew);
   check(adj == -3000, "manual adjustment clamped to FREQ_LIMIT: %lld", adj);
+
+  /* a period cut under a lagging adjustment: one negative increment, with
+   * the borrow of a step */
+  c.period_ns = 100000;
+  c.period_frac = 0;
+  c.freq_adj = -((int64_t)25000 << 48);
+  c.freq_limit = 0x7FFFFFFFFFFFFFFFull;
+  use(h, &c);
+  idles(h, 3);
+  load_command(h, 9, 100, 0);
+  c.period_ns = 2;
+  c.period_frac = PERIOD_NOMINAL - (2ull << 48);
+  use(h, &c);
+  idle(h);
+  ktm_tod(h, &sec, &ns, &frac);
+  t = (u128)25000 << 48;
+  check(sec == 8 && tod_total(h) == (u128)9 * SEC48 + ((u128)100 << 48) + PERIOD_NOMINAL - t,
+        "negative increment borrows a second: %llu s %d ns", sec, ns);
+  idle(h);
+  ktm_increment(h, &low, &high, &adj, &slew);
+  check(adj == -(long long)(PERIOD_NOMINAL / 4), "adjustment follows the cut a cycle late");
   ktm_free(h);
 }
 
@@ -943,14 +972,6 @@ static long long adj_of_last_cycle(void *h)
   int high;
   ktm_increment(h, &low, &high, &adj, &slew);
   return adj;
-}
-
-static void idles(void *h, int n)
-{
-  int i;
-  for (i = 0; i < n; i++) {
-    idle(h);
-  }
 }
 
 static void test_servo_timing(void)
