@@ -2262,8 +2262,11 @@ after the rise of ``pps_i`` or the one after that.
 28.3 Compensation and phase error
 ---------------------------------
 
-The compensated capture is the raw capture minus ``PPS_COMP`` (signed, in
-2\ :sup:`-16` ns), with a borrow or carry of one second as for a step.
+The compensated capture is the raw capture minus ``PPS_COMP`` (signed 46 bits
+in 2\ :sup:`-16` ns, so below 0.54 s in magnitude), with a borrow or carry of
+one second as for a step. The lock thresholds and the compensation are wide
+enough for a period of 1 ms, where a capture is quantized to 1 ms and
+``(F + 2)`` periods take several milliseconds.
 Software sets ``PPS_COMP`` to ``(F + 2)`` periods plus the delay of the pad,
 the cable and the synchronizer's first flop, so that the compensated capture
 lies within one period of the time of day at the true edge. The phase error
@@ -2499,12 +2502,14 @@ domain, which puts them in use only with ``APPLY`` set.
      - ``LOCK_THRESHOLD``
      - RW
      - 0
-     - [31:0] lock threshold in 2\ :sup:`-16` ns
+     - Lock threshold bits 31:0, unsigned 47 bits in 2\ :sup:`-16` ns, the
+       high bits in ``LOCK_THRESHOLD_HI``
    * - 0x038
      - ``UNLOCK_THRESHOLD``
      - RW
      - 0
-     - [31:0] unlock threshold in 2\ :sup:`-16` ns
+     - Unlock threshold bits 31:0, as ``LOCK_THRESHOLD``, the high bits in
+       ``UNLOCK_THRESHOLD_HI``
    * - 0x03C
      - ``LOCK_COUNT``
      - RW
@@ -2519,7 +2524,8 @@ domain, which puts them in use only with ``APPLY`` set.
      - ``PPS_COMP``
      - RW
      - 0
-     - [31:0] capture compensation, signed, 2\ :sup:`-16` ns
+     - Capture compensation bits 31:0, signed 46 bits in 2\ :sup:`-16` ns,
+       the high bits in ``PPS_COMP_HI``
    * - 0x048
      - ``PPS_WINDOW``
      - RW
@@ -2598,6 +2604,21 @@ domain, which puts them in use only with ``APPLY`` set.
      - RO
      - 0
      - Command counters
+   * - 0x0B0
+     - ``LOCK_THRESHOLD_HI``
+     - RW
+     - 0
+     - [14:0] lock threshold bits 46:32
+   * - 0x0B4
+     - ``UNLOCK_THRESHOLD_HI``
+     - RW
+     - 0
+     - [14:0] unlock threshold bits 46:32
+   * - 0x0B8
+     - ``PPS_COMP_HI``
+     - RW
+     - 0
+     - [13:0] compensation bits 45:32, bit 13 the sign
    * - 0x0C0 to 0x0D4
      - ``TOD_FRAC``, ``TOD_NS``, ``TOD_SEC_LO``, ``TOD_SEC_HI``, ``TIME_LO``,
        ``TIME_HI``
@@ -2625,12 +2646,13 @@ domain, which puts them in use only with ``APPLY`` set.
      - RO
      - 0
      - Servo integrator, signed 64 bits
-   * - 0x204 to 0x258
+   * - 0x204 to 0x258, 0x2B0 to 0x2B8
      - configuration in use
      - RO
      - 0
      - Configuration in use, at 0x200 plus the offset of each register from
-       ``CTRL`` to ``PPS_OUT_WIDTH`` (section 31.7)
+       ``CTRL`` to ``PPS_OUT_WIDTH`` and of the three high words at 0x0B0 to
+       0x0B8 (section 31.7)
 
 In the time formats of the table, a ``_FRAC`` register holds the 16-bit
 fraction in [15:0], a ``_NS`` register the nanoseconds in [29:0], a
@@ -2793,7 +2815,7 @@ through it.
 31.7 Configuration in use
 -------------------------
 
-The registers at 0x204 to 0x258 return the configuration in use, as of the
+The registers at 0x204 to 0x258 and 0x2B0 to 0x2B8 return the configuration in use, as of the
 status copy, in the layout of the configuration registers. ``CTRL`` in use
 shows ``SERVO_MODE``, ``STEP_MODE`` and ``PPS_OUT_EN``, with bit 0 reading 0.
 After a register reset, software copies these values into the configuration

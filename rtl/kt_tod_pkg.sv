@@ -22,10 +22,10 @@ package kt_tod_pkg;
   localparam int unsigned KT_TOD_MANT_W      = 16;   // gain mantissa, unsigned
   localparam int unsigned KT_TOD_SHIFT_W     = 6;    // gain shift, signed
   localparam int unsigned KT_TOD_STEP_TH_W   = 47;   // 2^-16 ns
-  localparam int unsigned KT_TOD_THRESH_W    = 32;   // 2^-16 ns
+  localparam int unsigned KT_TOD_THRESH_W    = 47;   // 2^-16 ns
   localparam int unsigned KT_TOD_LOCK_CNT_W  = 8;
   localparam int unsigned KT_TOD_FILTER_W    = 8;    // clk_i cycles
-  localparam int unsigned KT_TOD_COMP_W      = 32;   // signed, 2^-16 ns
+  localparam int unsigned KT_TOD_COMP_W      = 46;   // signed, 2^-16 ns, below 0.54 s
   localparam int unsigned KT_TOD_WINDOW_W    = 30;   // ns
   localparam int unsigned KT_TOD_GAP_W       = 32;   // holdoff and timeout, ns
   localparam int unsigned KT_TOD_LEAD_W      = 30;   // ns
@@ -289,6 +289,9 @@ package kt_tod_pkg;
   localparam logic [KT_TOD_APB_AW-1:0] KT_TOD_REG_FREQ_CLAMPS      = 12'h0A4;
   localparam logic [KT_TOD_APB_AW-1:0] KT_TOD_REG_CMD_DROPPED      = 12'h0A8;
   localparam logic [KT_TOD_APB_AW-1:0] KT_TOD_REG_CMD_ERRORS       = 12'h0AC;
+  localparam logic [KT_TOD_APB_AW-1:0] KT_TOD_REG_LOCK_TH_HI       = 12'h0B0;
+  localparam logic [KT_TOD_APB_AW-1:0] KT_TOD_REG_UNLOCK_TH_HI     = 12'h0B4;
+  localparam logic [KT_TOD_APB_AW-1:0] KT_TOD_REG_PPS_COMP_HI      = 12'h0B8;
   localparam logic [KT_TOD_APB_AW-1:0] KT_TOD_REG_TOD_FRAC         = 12'h0C0;
   localparam logic [KT_TOD_APB_AW-1:0] KT_TOD_REG_TOD_NS           = 12'h0C4;
   localparam logic [KT_TOD_APB_AW-1:0] KT_TOD_REG_TOD_SEC_LO       = 12'h0C8;
