@@ -88,15 +88,15 @@ module tb_kt_tod_pps_in;
   // steps and checks are all taken from that history with plain modular
   // arithmetic on whole times.
   typedef struct {
-    bit                         pps;
-    wide_t                      tod_early;   // whole time
-    wide_t                      time_early;
-    bit                         step;
-    wide_t                      offset;
-    bit                         load;
-    logic signed [31:0]         comp;
-    logic [KT_TOD_GAP_W-1:0]    holdoff;
-    logic [KT_TOD_WINDOW_W-1:0] window;
+    bit                              pps;
+    wide_t                           tod_early;   // whole time
+    wide_t                           time_early;
+    bit                              step;
+    wide_t                           offset;
+    bit                              load;
+    logic signed [KT_TOD_COMP_W-1:0] comp;
+    logic [KT_TOD_GAP_W-1:0]         holdoff;
+    logic [KT_TOD_WINDOW_W-1:0]      window;
   } cycle_t;
 
   cycle_t hist[HISTORY];
@@ -431,10 +431,11 @@ module tb_kt_tod_pps_in;
     if (all_fields || chance(300)) begin
       choice = random_below(5);
       case (choice)
-        0:       cfg.pps_comp = 32'sh7FFF_FFFF;
-        1:       cfg.pps_comp = 32'sh8000_0000;
+        0:       cfg.pps_comp = {1'b0, {(KT_TOD_COMP_W - 1) {1'b1}}};
+        1:       cfg.pps_comp = {1'b1, {(KT_TOD_COMP_W - 1) {1'b0}}};
         2:       cfg.pps_comp = '0;
-        default: cfg.pps_comp = 32'(random_bits(32));
+        3:       cfg.pps_comp = KT_TOD_COMP_W'($signed(32'(random_bits(32))));
+        default: cfg.pps_comp = KT_TOD_COMP_W'(random_bits(KT_TOD_COMP_W));
       endcase
     end
     if (all_fields || chance(300)) begin

@@ -534,12 +534,13 @@ module tb_kt_tod_servo;
   endfunction
 
   function automatic logic [KT_TOD_THRESH_W-1:0] random_threshold();
-    choice = random_below(5);
+    choice = random_below(6);
     case (choice)
       0:       return '0;
       1:       return '1;
       2:       return KT_TOD_THRESH_W'(random_bits(16));
-      default: return KT_TOD_THRESH_W'(random_bits(32));
+      3:       return KT_TOD_THRESH_W'(random_bits(32));
+      default: return KT_TOD_THRESH_W'(random_bits(KT_TOD_THRESH_W));
     endcase
   endfunction
 
@@ -633,8 +634,8 @@ module tb_kt_tod_servo;
     end
     if (profile.lock_friendly) begin
       cfg.step_threshold   = KT_TOD_STEP_TH_W'(KT_TOD_ERR_MAX);
-      cfg.lock_threshold   = 32'd3000;
-      cfg.unlock_threshold = 32'd2000 + 32'(random_below(200));
+      cfg.lock_threshold   = KT_TOD_THRESH_W'(3000);
+      cfg.unlock_threshold = KT_TOD_THRESH_W'(2000 + random_below(200));
       if (chance(900)) begin
         cfg.lock_count = 8'd255;
       end
