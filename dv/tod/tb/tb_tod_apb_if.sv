@@ -1,0 +1,16 @@
+// ============================================================================
+// tb_tod_apb_if.sv : APB4 signals and interrupt
+// ============================================================================
+interface tb_tod_apb_if;
+  logic        psel;
+  logic        penable;
+  logic        pwrite;
+  logic [11:0] paddr;
+  logic [31:0] pwdata;
+  logic [3:0]  pstrb;
+  logic [2:0]  pprot;
+  logic [31:0] prdata;
+  logic        pready;
+  logic        pslverr;
+  logic        irq;
+endinterface

@@ -1,0 +1,256 @@
+// ============================================================================
+// tb_tod_cand.svh : time domain under one landing history
+// ============================================================================
+// A candidate is the time domain as it would be if every configuration copy,
+// command, 1PPS level and servo result had landed in the cycles it chose. The
+// reference model holds its architectural state.
+class tb_tod_cand;
+  chandle     h;
+
+  // Configuration copy
+  int         entry = -1;
+  bit         copy_valid;
+  bit         first_copy = 1'b1;   // the next valid copy takes its numbers only
+  bit [7:0]   executed;
+  bit [7:0]   clear_taken;
+  bit [7:0]   clear_count;
+
+  // Command executed in the coming cycle
+  bit [2:0]   op;
+  bit [31:0]  arg[4];
+  bit [7:0]   log[$];              // numbers of the commands executed since the reset
+
+  // Period in use in the last cycles run, newest first
+  bit [67:0]  periods[6];
+  bit         cfg_dirty = 1'b1;
+
+  // 1PPS levels fed to the synchronizer, newest in bit 0
+  bit         level = 1'b1;
+  bit [127:0] fed = '1;
+  bit         just_late;
+  int         late;
+
+  // Requests that met, as this history had them
+  longint     sample_cycle = -100;
+  longint     capture_cycle = -100;
+  longint     step_cycle = -100;
+  longint     cmd_step_cycle = -100;
+  longint     cmd_load_cycle = -100;
+  int unsigned meet_step;            // step command in the cycle a servo step was due (s + 4)
+  int unsigned meet_load;            // load command in the cycle a servo step was due
+  int unsigned load_in_slew;
+  int unsigned step_in_pulse;        // step command while pps_o is high
+  int unsigned load_in_pulse;
+  int unsigned overtaken;            // step executed between a capture and its decision
+  int unsigned n_events[16];
+
+  function new(input bit make = 1'b1);
+    if (make) h = ktm_new();
+  endfunction
+
+  function tb_tod_cand clone();
+    tb_tod_cand c;
+    c = new(1'b0);
+    c.h           = ktm_clone(h);
+    c.entry       = entry;
+    c.copy_valid  = copy_valid;
+    c.first_copy  = first_copy;
+    c.executed    = executed;
+    c.clear_taken = clear_taken;
+    c.clear_count = clear_count;
+    c.op          = op;
+    c.arg         = arg;
+    c.log         = log;
+    c.periods     = periods;
+    c.cfg_dirty   = cfg_dirty;
+    c.level       = level;
+    c.fed         = fed;
+    c.just_late   = just_late;
+    c.late        = late;
+    c.sample_cycle  = sample_cycle;
+    c.capture_cycle = capture_cycle;
+    c.step_cycle    = step_cycle;
+    c.cmd_step_cycle = cmd_step_cycle;
+    c.cmd_load_cycle = cmd_load_cycle;
+    c.meet_step     = meet_step;
+    c.meet_load     = meet_load;
+    c.load_in_slew  = load_in_slew;
+    c.step_in_pulse = step_in_pulse;
+    c.load_in_pulse = load_in_pulse;
+    c.overtaken     = overtaken;
+    c.n_events      = n_events;
+    return c;
+  endfunction
+
+  function void free();
+    if (h != null) ktm_free(h);
+    h = null;
+  endfunction
+
+  // ==========================================================================
+  // Time-domain reset
+  // ==========================================================================
+  function void reset();
+    ktm_reset(h);
+    cfg_dirty   = 1'b1;
+    copy_valid  = 1'b0;
+    first_copy  = 1'b1;
+    clear_count = '0;
+    op          = '0;
+    log.delete();
+    level       = 1'b1;
+    fed         = '1;
+    just_late   = 1'b0;
+  endfunction
+
+  // ==========================================================================
+  // A copy lands, in use from the coming cycle
+  // ==========================================================================
+  function void take(input int index, input tb_entry_t e);
+    entry = index;
+    if (e.kind == ENTRY_PRST) begin
+      copy_valid = 1'b0;
+      first_copy = 1'b1;
+      return;
+    end
+    copy_valid = 1'b1;
+    if (e.apply) begin
+      for (int i = 0; i < NUM_CFG_WORDS; i++) ktm_write_reg(h, int'(cfg_addr(i)), int'(e.image[i]));
+      ktm_apply(h);
+      cfg_dirty = 1'b1;
+    end
+    if (first_copy) begin
+      executed    = e.seq;
+      clear_taken = e.clear_seq;
+      first_copy  = 1'b0;
+      return;
+    end
+    if (e.seq != executed) begin
+      op       = e.op;
+      arg      = e.arg;
+      executed = e.seq;
+      log.push_back(e.seq);
+    end
+    if (e.clear_seq != clear_taken) begin
+      ktm_clear_counters(h);
+      clear_taken = e.clear_seq;
+      clear_count++;
+    end
+  endfunction
+
+  // ==========================================================================
+  // One cycle
+  // ==========================================================================
+  function void run(input bit lvl);
+    longint unsigned sec;
+    int              ns;
+    int              frac;
+    bit [63:0]       tv;
+    bit              pps_before;
+    int              ev;
+    longint          m;
+    longint unsigned low;
+    int              high;
+    longint          adj;
+    longint          slew_before;
+    ktm_outputs(h, sec, ns, frac, tv, pps_before);
+    ktm_increment(h, low, high, adj, slew_before);
+    ktm_cycle(h, int'(op), int'(arg[0]), int'(arg[1]), int'(arg[2]), int'(arg[3]), lvl);
+    for (int i = 5; i > 0; i--) periods[i] = periods[i - 1];
+    if (cfg_dirty) periods[0] = period();
+    cfg_dirty = 1'b0;
+    op    = '0;
+    level = lvl;
+    fed   = {fed[126:0], lvl};
+
+    ev = ktm_events(h);
+    m  = longint'(ktm_cycles(h)) - 1;
+    for (int b = 0; b < 13; b++) if (ev[b]) n_events[b]++;
+    if ((ev & KTM_EV_SAMPLE) != 0) sample_cycle = m;
+    if ((ev & KTM_EV_CAPTURE) != 0) begin
+      capture_cycle = m;
+      if (step_cycle >= m - 4) overtaken++;
+    end
+    if ((ev & (KTM_EV_CMD_STEP | KTM_EV_SERVO_STEP)) != 0) begin
+      step_cycle = m;
+      if (m >= capture_cycle && m <= capture_cycle + 1) overtaken++;
+    end
+    if ((ev & KTM_EV_SERVO_STEP) != 0 && m == sample_cycle + 5) begin
+      if (cmd_step_cycle == m - 1) meet_step++;
+      if (cmd_load_cycle == m - 1) meet_load++;
+    end
+    if ((ev & KTM_EV_CMD_STEP) != 0) cmd_step_cycle = m;
+    if ((ev & KTM_EV_CMD_LOAD) != 0) cmd_load_cycle = m;
+    if ((ev & KTM_EV_CMD_LOAD) != 0 && slew_before != 0) load_in_slew++;
+    if ((ev & KTM_EV_CMD_STEP) != 0 && pps_before) step_in_pulse++;
+    if ((ev & KTM_EV_CMD_LOAD) != 0 && pps_before) load_in_pulse++;
+  endfunction
+
+  function int filter_width();
+    int f;
+    f = ktm_in_use_reg(h, 'h240) & 'hFF;
+    return (f == 0) ? 1 : f;
+  endfunction
+
+  // Cycles the fed level has been high
+  function int high_run();
+    int n;
+    n = 0;
+    while (n < 128 && fed[n]) n++;
+    return n;
+  endfunction
+
+  function void outputs(output tb_tod_t tod, output bit [63:0] time_value, output bit pps);
+    longint unsigned sec;
+    int              ns;
+    int              frac;
+    ktm_outputs(h, sec, ns, frac, time_value, pps);
+    tod.sec  = sec[47:0];
+    tod.ns   = ns[29:0];
+    tod.frac = frac[15:0];
+  endfunction
+
+  // Period in use, in 2^-48 ns
+  function bit [67:0] period();
+    bit [31:0] ns;
+    bit [31:0] hi;
+    bit [31:0] lo;
+    ns = ktm_in_use_reg(h, 'h210);
+    hi = ktm_in_use_reg(h, 'h20C);
+    lo = ktm_in_use_reg(h, 'h208);
+    return {ns[19:0], hi[15:0], lo};
+  endfunction
+
+  // ==========================================================================
+  // State comparison
+  // ==========================================================================
+  // Hypotheses that took different copies may hold the same state, since a
+  // copy with APPLY clear and no new command changes nothing. The one that
+  // took fewer copies is kept, because it may still take every later one.
+  function bit same(input tb_tod_cand c);
+    if (c.copy_valid != copy_valid || c.first_copy != first_copy ||
+        c.executed != executed || c.clear_taken != clear_taken ||
+        c.clear_count != clear_count || c.op != op || c.level != level ||
+        c.just_late != just_late || c.log.size() != log.size() || c.periods != periods)
+      return 1'b0;
+    return model_same(c.h, h) && same_outputs(c);
+  endfunction
+
+  // The ports of the last cycle run are checked at the next edge, and the
+  // model does not compare them
+  function bit same_outputs(input tb_tod_cand c);
+    tb_tod_t   tod_a;
+    tb_tod_t   tod_b;
+    bit [63:0] tv_a;
+    bit [63:0] tv_b;
+    bit        pps_a;
+    bit        pps_b;
+    outputs(tod_a, tv_a, pps_a);
+    c.outputs(tod_b, tv_b, pps_b);
+    return tod_a == tod_b && tv_a == tv_b && pps_a == pps_b;
+  endfunction
+
+  static function bit model_same(input chandle a, input chandle b);
+    return ktm_same(a, b) != 0;
+  endfunction
+endclass

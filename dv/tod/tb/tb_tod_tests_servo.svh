@@ -1,0 +1,421 @@
+// ============================================================================
+// tb_tod_tests_servo.svh : 1PPS input, servo and holdover tests
+// ============================================================================
+class tb_tod_tests_servo extends tb_tod_tests_time;
+  // 1PPS input settings of the test
+  bit [67:0]   pps_period;
+  int          filter;
+  longint      comp;
+
+  // Results
+  int unsigned edges_checked;
+  int unsigned rule_late;          // captures that took the edge after the first
+  longint      worst_capture;      // 2^-16 ns, against the true edge
+  int unsigned samples_checked;
+  bit [4:0]    states_seen;
+
+  function new(input virtual tb_tod_clk_if tc, input virtual tb_tod_clk_if pc,
+               input virtual tb_tod_time_if t, input virtual tb_tod_apb_if bus,
+               input int unsigned s);
+    super.new(tc, pc, t, bus, s);
+  endfunction
+
+  // ==========================================================================
+  // Set-up
+  // ==========================================================================
+  task pps_setup(input bit [67:0] p, input int f, input longint c, input int servo_mode,
+                 input int step_mode);
+    pps_period = p;
+    filter     = f;
+    comp       = c;
+    if (p < current_period()) begin
+      set_manual_adj(0, 0);
+      do_cancel();
+    end
+    apb.set_apply(1'b0);
+    apb.set_period(p);
+    apb.write(KT_TOD_REG_PPS_FILTER, f);
+    apb.set_comp(c);
+    apb.set_ctrl(1'b1, servo_mode, step_mode, 1'b0);
+    wait_landing();
+    pps.anchor(t_ck.edge_fs, 0.0, ns_of_period(p));
+  endtask
+
+  // Simulation time at which tod_o reaches ns_target within its second,
+  // from the ports of the last cycle and the period
+  function longint unsigned tod_time(input longint unsigned ns_target, input int min_cycles);
+    tb_port_t        last;
+    longint unsigned ns_now;
+    longint unsigned ahead;
+    real             p_ns;
+    longint unsigned n;
+    last   = td.ports[$];
+    ns_now = 64'(last.tod.ns);
+    p_ns   = ns_of_period(pps_period);
+    ahead  = (ns_target + NS_PER_SEC - ns_now) % NS_PER_SEC;
+    n      = longint'(real'(ahead) / p_ns);
+    while (n < 64'(min_cycles)) n += longint'(1.0e9 / p_ns);
+    return last.edge_fs + n * t_ck.period_fs + t_ck.period_fs / 3;
+  endfunction
+
+  // ==========================================================================
+  // One edge: the capture rule, its accuracy and the CAPTURE register
+  // ==========================================================================
+  // Call after the decision of the edge that rose at rise_fs
+  task check_edge(input longint unsigned rise_fs, input bit expect_accept);
+    longint unsigned raw_sec;
+    longint unsigned comp_sec;
+    int              raw_ns;
+    int              raw_frac;
+    int              comp_ns;
+    int              comp_frac;
+    longint          e;
+    bit              accepted;
+    tb_tod_t         raw;
+    tb_tod_t         compensated;
+    tb_tod_t         got;
+    longint unsigned k;
+    bit              found;
+    bit              rule_ok;
+    bit              late;
+    bit [127:0]      at_rise;
+
+    // the CAPTURE register settles which edge the synchronizer took
+    if (expect_accept) check_capture(got);
+    ktm_last_edge(td.cands[0].h, raw_sec, raw_ns, raw_frac, comp_sec, comp_ns, comp_frac, e,
+                  accepted);
+    raw         = '{sec: raw_sec[47:0], ns: raw_ns[29:0], frac: raw_frac[15:0]};
+    compensated = '{sec: comp_sec[47:0], ns: comp_ns[29:0], frac: comp_frac[15:0]};
+    tb_check(accepted == expect_accept,
+             $sformatf("1PPS edge at %0d fs: %s, expected %s", rise_fs,
+                       accepted ? "accepted" : "rejected", expect_accept ? "accepted" : "rejected"));
+
+    // capture cycle c = k + F + 2 from the edge that samples the rise, or the
+    // one after
+    found = 1'b0;
+    foreach (td.ports[i]) begin
+      if (!found && td.ports[i].edge_fs > rise_fs) begin
+        k     = td.ports[i].cycle;
+        found = 1'b1;
+      end
+    end
+    rule_ok = 1'b0;
+    late    = 1'b0;
+    if (found) begin
+      foreach (td.ports[i]) begin
+        if (td.ports[i].cycle == k + 64'(filter + 2) && td.ports[i].tod == raw) rule_ok = 1'b1;
+        if (td.ports[i].cycle == k + 64'(filter + 3) && td.ports[i].tod == raw && !rule_ok) begin
+          rule_ok = 1'b1;
+          late    = 1'b1;
+          rule_late++;
+        end
+      end
+    end
+    tb_check(found && rule_ok,
+             $sformatf("1PPS edge at %0d fs: raw capture %s is not tod_o of cycle k + F + 2 (k %0d, F %0d)",
+                       rise_fs, tod_str(raw), k, filter));
+
+    // within one period of the true edge plus the compensation, taken on the
+    // raw capture so that an overtaking step is left out, with one period more
+    // when the synchronizer took the edge after the first
+    if (pps.tod_at(rise_fs, at_rise)) begin
+      longint err;
+      longint p_units;
+      p_units = longint'(pps_period >> 32);
+      err = longint'(tod_units(raw) - at_rise) - (64'(filter) + 2 + 64'(late)) * p_units;
+      if ((err < 0 ? -err : err) > (worst_capture < 0 ? -worst_capture : worst_capture))
+        worst_capture = err;
+      tb_check(err >= -p_units && err <= p_units,
+               $sformatf("1PPS edge at %0d fs: capture %s is %0d/65536 ns from the true edge plus the compensation",
+                         rise_fs, tod_str(compensated), err));
+    end else begin
+      tb_error($sformatf("1PPS edge at %0d fs: its cycle is no longer in the history", rise_fs));
+    end
+    edges_checked++;
+    if (accepted && expect_accept)
+      tb_check(got == compensated, $sformatf("CAPTURE %s, expected %s", tod_str(got),
+                                             tod_str(compensated)));
+  endtask
+
+  // A reference second and its checks; a second already past moves on to
+  // the next one to come
+  task second_pulse(input longint n, input bit expect_accept);
+    longint unsigned rise;
+    longint          first;
+    first = pps.next_second(pps.true_of(t_ck.now_fs()) + 20.0 * ns_of_period(pps_period));
+    if (n < first) n = first;
+    rise = pps.fs_of(pps.second_true(n));
+    pps.second(n);
+    while (t_ck.now_fs() < rise) @(posedge t_ck.clk);
+    wait_cycles(filter + 14);
+    check_edge(rise, expect_accept);
+  endtask
+
+  // A pulse at a given nanosecond of the local time of day
+  task tod_pulse(input longint unsigned ns_target, input int width, input bit expect_accept);
+    longint unsigned rise;
+    rise = tod_time(ns_target, 40);
+    pps.pulse_cycles(rise, width);
+    while (t_ck.now_fs() < rise) @(posedge t_ck.clk);
+    wait_cycles(filter + 14);
+    check_edge(rise, expect_accept);
+  endtask
+
+  function int counter(input int index);
+    return ktm_counter(td.cands[0].h, index);
+  endfunction
+
+  // ==========================================================================
+  // pps_in
+  // ==========================================================================
+  task pps_in();
+    longint n;
+    int     glitches;
+    random_clocks();
+    start();
+    filter = urange(4, 9);
+    pps_setup(68'd1_000_000 << 48 | 68'(urand64() & 64'hFFFF_FFFF_FFFF), filter,
+              (64'(filter) + 2) * 64'sd65_536_000_000 + longint'(urange(-3_000_000, 3_000_000)), 0, 0);
+    pps.phase_ns = real'(urange(0, 999_999_999));
+
+    // pulses on the reference seconds
+    n = pps.next_second(pps.true_of(t_ck.now_fs()) + 5.0e7);
+    for (int i = 0; i < 5; i++) second_pulse(n + longint'(i), 1'b1);
+    n += 5;
+
+    // glitches shorter than the filter, with a margin of two cycles
+    glitches = 0;
+    for (int i = 0; i < 4; i++) begin
+      pps.pulse_cycles(t_ck.edge_fs + 64'(40 + 60 * i) * t_ck.period_fs + t_ck.period_fs / 2,
+                       urange(1, filter - 2));
+      glitches++;
+    end
+    wait_cycles(400);
+    wait_landing();
+    tb_check(counter(2) == glitches, $sformatf("%0d glitches counted of %0d", counter(2), glitches));
+    check_status(KT_TOD_REG_PPS_GLITCHED, "PPS_GLITCHED");
+
+    // pulses inside the holdoff of half a second
+    second_pulse(n + 1, 1'b1);
+    tod_pulse((64'(td.ports[$].tod.ns) + 64'd200_000_000) % NS_PER_SEC, 20, 1'b0);
+    n += 2;
+
+    // missing pulses: three seconds without any
+    wait_cycles(3200);
+    n = pps.next_second(pps.true_of(t_ck.now_fs()) + 5.0e7);
+    second_pulse(n, 1'b1);
+
+    // pps_i high when the time-domain reset ends gives no edge and no glitch
+    pps.add(t_ck.now_fs() + t_ck.period_fs * 10, 1'b1);
+    wait_cycles(20);
+    t_ck.reset_assert();
+    wait_cycles(urange(2, 10));
+    t_ck.reset_release();
+    wait_cycles(urange(5, 60));
+    pps.add(t_ck.now_fs() + t_ck.period_fs / 2, 1'b0);
+    wait_landing();
+    tb_check(counter(0) == 0 && counter(2) == 0,
+             "an edge or a glitch after a reset that ended with pps_i high");
+    pps_setup(pps_period, filter, comp, 0, 0);
+
+    // window while locked: software samples lock the servo
+    apb.set_apply(1'b0);
+    apb.write(KT_TOD_REG_LOCK_COUNT, 1);
+    apb.set_lock_thresholds(64'h7FFF_FFFF_FFFF, 64'h7FFF_FFFF_FFFF);
+    apb.set_step_threshold(64'h7FFF_FFFF_FFFF);
+    apb.write(KT_TOD_REG_PPS_WINDOW, 400_000_000);
+    apb.set_ctrl(1'b1, 2, 0, 1'b0);
+    wait_landing();
+    begin
+      bit ok;
+      apb.wait_idle();
+      apb.sample(0, ok);
+      wait_landing();
+    end
+    tod_pulse(64'd100_000_000, 30, 1'b1);
+    tod_pulse(64'd450_000_000, 30, 1'b0);
+    tod_pulse(64'd700_000_000, 30, 1'b1);
+
+    // a step that overtakes a capture
+    apb.set_ctrl(1'b1, 0, 0, 1'b0);
+    wait_landing();
+    for (int t = 0; t < 30 && td.cands[0].overtaken == 0; t++) begin
+      longint unsigned rise;
+      longint unsigned write_fs;
+      int              ahead;
+      bit              ok;
+      apb.wait_idle();
+      apb.set_args($urandom, {16'd0, 16'(urange(1, 3000))}, 0, 0);
+      rise = tod_time((64'(td.ports[$].tod.ns) + 64'd600_000_000) % NS_PER_SEC, 60);
+      pps.pulse_cycles(rise, 20);
+      ahead    = filter + 2 - (t % 16);
+      write_fs = rise + 64'(ahead) * t_ck.period_fs - 64'd2 * p_ck.period_fs;
+      while (p_ck.now_fs() + p_ck.period_fs < write_fs) @(posedge p_ck.clk);
+      apb.command(KT_TOD_CMD_STEP, ok);
+      while (t_ck.now_fs() < rise) @(posedge t_ck.clk);
+      wait_cycles(filter + 14);
+      check_edge(rise, 1'b1);
+      if (verbose)
+        tb_note($sformatf("overtaking try %0d: capture in cycle %0d, step command in cycle %0d",
+                          t, td.cands[0].capture_cycle, td.cands[0].cmd_step_cycle));
+      wait_cycles(600);
+    end
+
+    wait_landing();
+    $display("%s: %0d edges checked (%0d took the next edge), worst capture %0d/65536 ns from the true edge, period %0d/65536 ns",
+             test_name, edges_checked, rule_late, worst_capture, pps_period >> 32);
+    $display("%s: accepted %0d, rejected %0d, glitched %0d, missing %0d, overtaken captures %0d",
+             test_name, counter(0), counter(1), counter(2), counter(3), td.cands[0].overtaken);
+    tb_check(edges_checked >= 10, "too few 1PPS edges checked");
+    tb_check(counter(0) >= 4 && counter(1) >= 1, "too few accepted or rejected edges after the reset");
+    tb_check(td.cands[0].overtaken >= 1, "no step overtook a capture");
+    finish();
+  endtask
+
+  // ==========================================================================
+  // Servo registers after a sample
+  // ==========================================================================
+  task check_sample();
+    int     st;
+    int     lc;
+    longint integ;
+    longint adj;
+    longint smp;
+    bit     busy;
+    wait_cycles(KT_TOD_SERVO_BUSY + 4);
+    check_servo_regs();
+    ktm_servo(td.cands[0].h, st, lc, integ, adj, smp, busy);
+    if (st < 5) states_seen[st] = 1'b1;
+    samples_checked++;
+  endtask
+
+  function int random_shift();
+    case (urange(0, 3))
+      0:       return urange(-32, -20);
+      1:       return urange(-20, 0);
+      2:       return urange(0, 31);
+      default: return (urange(0, 1) != 0) ? -32 : 31;
+    endcase
+  endfunction
+
+  function longint random_sample();
+    case (urange(0, 5))
+      0:       return longint'(urange(-1000, 1000));
+      1:       return longint'(urange(-2_000_000, 2_000_000)) * 64'sd65536;
+      2:       return (urange(0, 1) != 0) ? ERR_MAX + longint'(urange(0, 100)) : -ERR_MAX - longint'(urange(0, 100));
+      3:       return longint'(signed'(48'(urand64())));
+      default: return longint'(urange(-100_000, 100_000)) * 64'sd65536;
+    endcase
+  endfunction
+
+  // ==========================================================================
+  // servo_arith
+  // ==========================================================================
+  task servo_arith();
+    bit ok;
+    int clamps;
+    random_clocks();
+    start();
+
+    // software mode at the real period
+    for (int b = 0; b < 8; b++) begin
+      longint unsigned limit;
+      limit = (b % 3 == 0) ? 64'(urange(1, 1 << 20)) : (urand64() >> urange(1, 40));
+      apb.set_apply(1'b0);
+      apb.set_gain(1'b0, urange(0, 65535), random_shift());
+      apb.set_gain(1'b1, urange(0, 65535), random_shift());
+      apb.set_freq_limit(limit);
+      apb.set_step_threshold((urange(0, 2) == 0) ? 64'(urange(0, 1000)) : urand64() >> urange(17, 30));
+      apb.set_lock_thresholds(urand64() >> urange(17, 40), urand64() >> urange(17, 30));
+      apb.write(KT_TOD_REG_LOCK_COUNT, urange(0, 3));
+      apb.set_freq_adj(longint'(urand64()) >>> urange(1, 50));
+      apb.set_ctrl(1'b1, 2, b % 4, 1'b0);
+      wait_landing();
+      for (int i = 0; i < 8; i++) begin
+        apb.wait_idle();
+        apb.sample(random_sample(), ok);
+        check_sample();
+        resolve(40);
+        if (urange(0, 5) == 0) do_step(longint'(urange(-1000, 1000)) * 64'sd65536);
+      end
+      // to off and back, and a cut of the limit
+      if (b % 2 == 0) begin
+        apb.set_ctrl(1'b1, 0, b % 4, 1'b0);
+        wait_landing();
+        check_sample();
+        apb.set_ctrl(1'b1, 2, b % 4, 1'b0);
+        wait_landing();
+        check_sample();
+      end else begin
+        apply_write(KT_TOD_REG_FREQ_LIMIT_HI, 0);
+        check_sample();
+      end
+    end
+    clamps = counter(5);
+
+    // 1PPS mode at a period of about a millisecond
+    pps_setup(68'd1_000_000 << 48 | 68'(urand64() & 64'hFFFF_FFFF), 2, 4 * 64'sd65_536_000_000, 1, 1);
+    apb.set_apply(1'b0);
+    apb.set_gain(1'b0, 46_000, 6);
+    apb.set_gain(1'b1, 13_800, 6);
+    apb.set_freq_limit(64'd1000 << 48);
+    apb.set_step_threshold(64'd50_000_000 << 16);
+    apb.set_lock_thresholds(64'h7FFF_FFFF_FFFF, 64'h7FFF_FFFF_FFFF);
+    apb.write(KT_TOD_REG_LOCK_COUNT, 2);
+    apb.write(KT_TOD_REG_PPS_WINDOW, 2_000_000);
+    apb.write(KT_TOD_REG_PPS_HOLDOFF, 500_000_000);
+    apb.write(KT_TOD_REG_PPS_TIMEOUT, 1_500_000_000);
+    apb.set_ctrl(1'b1, 1, 1, 1'b0);
+    wait_landing();
+    pps.anchor(t_ck.edge_fs, 0.0, ns_of_period(pps_period) * (1.0 + real'(urange(-100, 100)) * 1.0e-6));
+    pps.phase_ns = real'(urange(0, 999_999_999));
+    begin
+      longint n;
+      n = pps.next_second(pps.true_of(t_ck.now_fs()) + 5.0e7);
+      for (int i = 0; i < 12; i++) begin
+        second_pulse(n + longint'(i), 1'b1);
+        check_sample();
+      end
+      // holdover entry: no pulse for more than the timeout
+      wait_cycles(3500);
+      check_sample();
+      // holdover exit, then holdover with the reference moved beyond the window
+      n = pps.next_second(pps.true_of(t_ck.now_fs()) + 5.0e7);
+      second_pulse(n, 1'b1);
+      check_sample();
+      second_pulse(n + 1, 1'b1);
+      check_sample();
+      wait_cycles(3500);
+      pps.phase_ns += 3.0e8;
+      n = pps.next_second(pps.true_of(t_ck.now_fs()) + 5.0e7);
+      second_pulse(n, 1'b1);
+      check_sample();
+    end
+
+    $display("%s: %0d samples checked, states seen %b, %0d clamps in software mode, %0d servo steps, %0d clamps",
+             test_name, samples_checked, states_seen, clamps, counter(4), counter(5));
+    tb_check(samples_checked >= 60, "too few samples checked");
+    tb_check(states_seen[1] && states_seen[2] && states_seen[3] && states_seen[4],
+             $sformatf("servo states seen %b, expected acquiring, tracking, locked and holdover", states_seen));
+    tb_check(clamps >= 1, "no frequency or integrator clamp");
+    tb_check(counter(4) >= 1, "no servo step");
+    finish();
+  endtask
+
+  // ==========================================================================
+  // Test selection
+  // ==========================================================================
+  virtual task run(input string name);
+    case (name)
+      "pps_in": begin
+        watchdog(50000.0);
+        pps_in();
+      end
+      "servo_arith": begin
+        watchdog(50000.0);
+        servo_arith();
+      end
+      default: super.run(name);
+    endcase
+  endtask
+endclass

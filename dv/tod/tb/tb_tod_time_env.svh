@@ -1,0 +1,462 @@
+// ============================================================================
+// tb_tod_time_env.svh : per-cycle checker of the time domain
+// ============================================================================
+class tb_tod_time_env;
+  virtual tb_tod_clk_if  ck;
+  virtual tb_tod_time_if tif;
+
+  // ==========================================================================
+  // Hypotheses and configuration history
+  // ==========================================================================
+  tb_tod_cand      cands[$];
+  tb_entry_t       entries[$];
+  tb_entry_t       reg_entry;          // bundle the register file sends now
+  bit              prst_up;
+  longint unsigned pclk_period_fs = 64'd2_560_000;
+  bit              in_reset = 1'b1;
+  longint unsigned cycle;              // cycles run since the time-domain reset
+  longint unsigned edge_index;
+  longint unsigned prev_edge_fs;
+  bit              any_done;           // some hypothesis executed the last command
+  longint unsigned done_since_fs;      // every hypothesis did, since this edge
+
+  // Ports seen, oldest first
+  tb_port_t        ports[$];
+  bit [63:0]       last_time;
+  bit              last_time_valid;
+
+  // ==========================================================================
+  // Results
+  // ==========================================================================
+  longint unsigned cycles_checked;
+  longint unsigned reset_cycles;
+  int unsigned     windows;
+  int unsigned     max_cands;
+  int unsigned     late_kept;          // 1PPS transitions taken one edge late that survived
+  int unsigned     tr2_checked;
+  int unsigned     tr2_carry;
+  int unsigned     mismatches;
+  int unsigned     entries_forced;
+  bit              dumped;
+  int unsigned     second_carries;
+  int unsigned     second_wraps;       // seconds from 2^48 - 1 to 0
+  int unsigned     pps_rises;
+  int unsigned     pps_high_cycles;
+
+  // Output rule of the 1PPS output on the ports seen, while a test holds the
+  // lead, width and enable
+  bit              rule_on;
+  bit              rule_known;
+  bit              rule_enable;
+  bit              rule_en_in_use;
+  int              rule_lead;
+  int              rule_width;
+  longint unsigned rule_sec_last;
+  int unsigned     rule_checked;
+  int unsigned     rule_pulses;
+
+  function new(input virtual tb_tod_clk_if c, input virtual tb_tod_time_if t);
+    tb_tod_cand cand;
+    ck   = c;
+    tif  = t;
+    cand = new();
+    cands.push_back(cand);
+    tif.pps_i = 1'b0;
+  endfunction
+
+  // ==========================================================================
+  // Register side
+  // ==========================================================================
+  // A copy lands no sooner than the fifth edge of clk_i after its write and
+  // is in use from the cycle after; a copy sent after a reset has no lower
+  // bound of its own
+  function void push_entry(input tb_entry_t e, input int kind, input longint unsigned avail_fs,
+                           input int extra_pclk, input int extra_clk, input int min_edges = 6);
+    e.kind       = kind;
+    e.avail_fs   = avail_fs;
+    e.edges_seen = 0;
+    if (kind == ENTRY_COPY) begin
+      int pclk_cycles;
+      int clk_cycles;
+      pclk_cycles = bound_pclk + extra_pclk;
+      clk_cycles  = bound_clk + 1 + extra_clk;
+      e.min_edges = min_edges;
+      e.max_edges = clk_cycles;
+      e.bound_fs  = 64'(pclk_cycles) * pclk_period_fs + 64'(clk_cycles) * ck.period_fs;
+      windows++;
+    end else begin
+      e.min_edges = 3;
+      e.max_edges = 4;
+      e.bound_fs  = 0;
+    end
+    entries.push_back(e);
+  endfunction
+
+  // A new bundle from the register file at the edge of pclk_i at avail_fs
+  function void new_bundle(input tb_entry_t e, input longint unsigned avail_fs);
+    reg_entry = e;
+    if (!in_reset && prst_up) push_entry(e, ENTRY_COPY, avail_fs, 0, 0);
+  endfunction
+
+  function void prst_asserted(input longint unsigned at_fs);
+    prst_up = 1'b0;
+    if (!in_reset) push_entry(reg_entry, ENTRY_PRST, at_fs, 0, 0);
+  endfunction
+
+  // After a register reset the sender starts from the reset image, which its
+  // first copy brings
+  function void prst_released(input tb_entry_t e, input longint unsigned at_fs);
+    prst_up   = 1'b1;
+    reg_entry = e;
+    if (!in_reset) push_entry(e, ENTRY_COPY, at_fs, 4, 4, 1);
+  endfunction
+
+  // ==========================================================================
+  // Edge of clk_i
+  // ==========================================================================
+  function void on_edge();
+    tb_port_t seen;
+    edge_index++;
+    seen.cycle      = cycle - 1;
+    seen.edge_fs    = prev_edge_fs;
+    seen.tod        = tif.tod;
+    seen.time_value = tif.time_bus;
+    seen.pps        = tif.pps_o;
+    prev_edge_fs    = ck.edge_fs;
+
+    if (ck.rst_n !== 1'b1) begin
+      hold_reset(seen);
+      return;
+    end
+    if (in_reset) begin
+      in_reset = 1'b0;
+      cycle    = 0;
+      check_reset_level(seen, "in the last cycle of the reset");
+      if (prst_up) push_entry(reg_entry, ENTRY_COPY, ck.edge_fs - 1, 4, 4, 1);
+    end else begin
+      compare(seen);
+      record(seen);
+    end
+
+    configure();
+    run_all(tif.pps_i);
+    dedup();
+    track_command();
+  endfunction
+
+  // When every hypothesis holds a valid copy with the register file's command
+  // number, and since when
+  function void track_command();
+    bit all_done;
+    bit any;
+    all_done = !in_reset;
+    any      = 1'b0;
+    foreach (cands[i]) begin
+      if (cands[i].copy_valid && cands[i].executed == reg_entry.seq) any = 1'b1;
+      else all_done = 1'b0;
+    end
+    any_done = any && !in_reset;
+    if (!all_done) done_since_fs = 0;
+    else if (done_since_fs == 0) done_since_fs = ck.edge_fs;
+  endfunction
+
+  function void check_reset_level(input tb_port_t seen, input string when);
+    tb_check(seen.tod == '0 && seen.time_value == '0 && seen.pps == 1'b0,
+             $sformatf("%s: tod_o %s, time_o %h, pps_o %b, expected 0", when, tod_str(seen.tod),
+                       seen.time_value, seen.pps));
+  endfunction
+
+  function void hold_reset(input tb_port_t seen);
+    if (!in_reset) begin
+      while (cands.size() > 1) begin
+        tb_tod_cand c;
+        c = cands.pop_back();
+        c.free();
+      end
+    end
+    if (in_reset) check_reset_level(seen, "time-domain reset");
+    cands[0].reset();
+    cands[0].entry  = entries.size() - 1;
+    in_reset        = 1'b1;
+    last_time_valid = 1'b0;
+    any_done        = 1'b0;
+    done_since_fs   = 0;
+    reset_cycles++;
+  endfunction
+
+  // ==========================================================================
+  // Ports against every candidate
+  // ==========================================================================
+  function void compare(input tb_port_t seen);
+    tb_tod_cand alive[$];
+    tb_tod_t    tod;
+    bit [63:0]  tv;
+    bit         pps;
+    string      why;
+    foreach (cands[i]) begin
+      cands[i].outputs(tod, tv, pps);
+      if (tod == seen.tod && tv == seen.time_value && pps == seen.pps) alive.push_back(cands[i]);
+      else if (i == 0)
+        why = $sformatf("cycle %0d: tod_o %s time_o %h pps_o %b, expected %s %h %b (%0d hypotheses, copy %0d of %0d)",
+                        seen.cycle, tod_str(seen.tod), seen.time_value, seen.pps, tod_str(tod), tv,
+                        pps, cands.size(), cands[0].entry, entries.size());
+    end
+    cycles_checked++;
+    if (alive.size() == 0) begin
+      mismatches++;
+      tb_error(why);
+      if (verbose)
+        foreach (cands[i]) begin
+          cands[i].outputs(tod, tv, pps);
+          tb_note($sformatf("hypothesis %0d: copy %0d, period %h, ctrl %h, lead %0d, width %0d, pps_o %b",
+                            i, cands[i].entry, cands[i].period(), ktm_in_use_reg(cands[i].h, 'h204),
+                            ktm_in_use_reg(cands[i].h, 'h254), ktm_in_use_reg(cands[i].h, 'h258),
+                            pps));
+        end
+      alive.push_back(cands[0]);
+    end else begin
+      n_pass++;
+    end
+    foreach (cands[i]) begin
+      bit kept;
+      kept = 1'b0;
+      foreach (alive[k]) if (alive[k] == cands[i]) kept = 1'b1;
+      if (!kept) cands[i].free();
+    end
+    cands = alive;
+    check_time_bus(seen);
+  endfunction
+
+  // The time bus moves by the upper bits of the period in use, or one more
+  function void check_time_bus(input tb_port_t seen);
+    bit [63:0] step;
+    bit [63:0] p_hi;
+    if (last_time_valid && seen.cycle >= 5) begin
+      step = seen.time_value - last_time;
+      p_hi = 64'(cands[0].periods[5] >> 32);
+      tr2_checked++;
+      if (step == p_hi + 1) tr2_carry++;
+      tb_check(step == p_hi || step == p_hi + 1,
+               $sformatf("cycle %0d: time_o moved by %0d, the period in use gives %0d or one more",
+                         seen.cycle, step, p_hi));
+    end
+    last_time       = seen.time_value;
+    last_time_valid = 1'b1;
+  endfunction
+
+  function void record(input tb_port_t seen);
+    if (ports.size() != 0) begin
+      tb_port_t last;
+      last = ports[$];
+      if (seen.tod.sec == last.tod.sec + 48'd1) second_carries++;
+      if (seen.tod.sec == '0 && last.tod.sec == '1) second_wraps++;
+      if (seen.pps && !last.pps) pps_rises++;
+    end
+    if (seen.pps) pps_high_cycles++;
+    if (rule_on) check_rule(seen);
+    ports.push_back(seen);
+    if (ports.size() > HISTORY) void'(ports.pop_front());
+  endfunction
+
+  function void watch_rule(input int lead, input int width, input bit en_in_use);
+    rule_on        = 1'b1;
+    rule_known     = 1'b0;
+    rule_lead      = lead;
+    rule_width     = width;
+    rule_en_in_use = en_in_use;
+    rule_sec_last  = '1;
+  endfunction
+
+  // The enable is known from the first boundary seen on
+  function void check_rule(input tb_port_t seen);
+    longint unsigned u_ns;
+    longint unsigned u_sec;
+    bit              expected;
+    u_ns  = 64'(seen.tod.ns) + 64'(rule_lead);
+    u_sec = 64'(seen.tod.sec);
+    if (u_ns >= NS_PER_SEC) begin
+      u_ns -= NS_PER_SEC;
+      u_sec++;
+    end
+    if (ports.size() != 0 && ports[$].cycle + 1 == seen.cycle && rule_sec_last != '1) begin
+      if (u_sec != rule_sec_last) begin
+        rule_enable = rule_en_in_use;
+        rule_known  = 1'b1;
+      end
+      if (rule_known) begin
+        expected = rule_enable && u_ns < 64'(rule_width);
+        rule_checked++;
+        if (seen.pps && !ports[$].pps) rule_pulses++;
+        tb_check(seen.pps == expected,
+                 $sformatf("cycle %0d: pps_o %b, the output rule gives %b (tod_o %s, lead %0d, width %0d)",
+                           seen.cycle, seen.pps, expected, tod_str(seen.tod), rule_lead, rule_width));
+      end
+    end
+    rule_sec_last = u_sec;
+  endfunction
+
+  // ==========================================================================
+  // Landings: every candidate may take any newer copy in this edge
+  // ==========================================================================
+  function void configure();
+    tb_tod_cand grown[$];
+    tb_tod_cand c;
+    int         lo;
+    int         hi;
+
+    lo = cands[0].entry;
+    foreach (cands[i]) if (cands[i].entry < lo) lo = cands[i].entry;
+    hi = lo;
+    for (int j = lo + 1; j < entries.size(); j++) begin
+      if (entries[j].avail_fs >= ck.edge_fs) break;
+      entries[j].edges_seen++;
+      hi = j;
+    end
+    if (hi == lo) return;
+
+    foreach (cands[i]) begin
+      grown.push_back(cands[i]);
+      // a copy still in flight may be lost to a register reset, so a
+      // later entry can be taken past it
+      for (int j = cands[i].entry + 1; j <= hi; j++) begin
+        if (entries[j].edges_seen < entries[j].min_edges) continue;
+        c = cands[i].clone();
+        c.take(j, entries[j]);
+        grown.push_back(c);
+        if (entries[j].kind != ENTRY_COPY) break;
+      end
+    end
+
+    // a copy past its bound has landed
+    for (int j = hi; j > lo; j--) begin
+      if (entries[j].edges_seen >= entries[j].max_edges &&
+          ck.edge_fs >= entries[j].avail_fs + entries[j].bound_fs) begin
+        tb_tod_cand kept[$];
+        foreach (grown[i]) if (grown[i].entry >= j) kept.push_back(grown[i]);
+        if (kept.size() == 0) begin
+          tb_error($sformatf("cycle %0d: no hypothesis took copy %0d (kind %0d, %0d edges) within its bound",
+                             cycle, j, entries[j].kind, entries[j].edges_seen));
+          break;
+        end
+        foreach (grown[i]) if (grown[i].entry < j) grown[i].free();
+        grown = kept;
+        entries_forced++;
+        break;
+      end
+    end
+    cands = grown;
+  endfunction
+
+  // ==========================================================================
+  // Every candidate runs this cycle
+  // ==========================================================================
+  function void run_all(input bit pin);
+    tb_tod_cand grown[$];
+    tb_tod_cand c;
+    foreach (cands[i]) begin
+      c = cands[i];
+      // The synchronizer's first flop may take a change one edge late
+      if (pin != c.level && !c.just_late && (pin || c.high_run() <= c.filter_width() + 2)) begin
+        tb_tod_cand late;
+        late = c.clone();
+        late.just_late = 1'b1;
+        late.late++;
+        late.run(c.level);
+        grown.push_back(late);
+      end else begin
+        c.just_late = 1'b0;
+      end
+      c.run(pin);
+      c.just_late = 1'b0;
+      grown.push_back(c);
+    end
+    cands = grown;
+    cycle++;
+  endfunction
+
+  function void dedup();
+    tb_tod_cand kept[$];
+    bit         dup;
+    if (cands.size() > 1) begin
+      foreach (cands[i]) begin
+        dup = 1'b0;
+        foreach (kept[k]) begin
+          if (kept[k].same(cands[i])) begin
+            dup = 1'b1;
+            if (cands[i].entry < kept[k].entry) begin
+              kept[k].free();
+              kept[k] = cands[i];
+            end else begin
+              cands[i].free();
+            end
+            break;
+          end
+        end
+        if (!dup) kept.push_back(cands[i]);
+      end
+      cands = kept;
+    end
+    if (cands.size() > max_cands) max_cands = cands.size();
+    if (verbose && cands.size() > 40 && !dumped) begin
+      dumped = 1'b1;
+      foreach (cands[i]) begin
+        longint unsigned sec;
+        int              ns;
+        longint unsigned frac;
+        longint unsigned low;
+        int              high;
+        longint          adj;
+        longint          slew;
+        ktm_tod(cands[i].h, sec, ns, frac);
+        ktm_increment(cands[i].h, low, high, adj, slew);
+        tb_note($sformatf("hypothesis %0d: copy %0d executed %0d late %0d T %0d.%09d+%h inc %h%h adj %0d slew %0d",
+                          i, cands[i].entry, cands[i].executed, cands[i].late, sec, ns, frac, high, low, adj, slew));
+      end
+    end
+    if (cands.size() > MAX_CANDS) begin
+      tb_error($sformatf("cycle %0d: %0d landing hypotheses, more than the testbench keeps (%0d)",
+                         cycle, cands.size(), MAX_CANDS));
+      while (cands.size() > MAX_CANDS) begin
+        tb_tod_cand c;
+        c = cands.pop_back();
+        c.free();
+      end
+    end
+  endfunction
+
+  task run();
+    forever begin
+      @(posedge ck.clk);
+      on_edge();
+    end
+  endtask
+
+  // ==========================================================================
+  // Queries
+  // ==========================================================================
+  // Every hypothesis has taken every copy and nothing is in flight
+  function bit settled();
+    if (cands.size() != 1) return 1'b0;
+    return cands[0].entry == entries.size() - 1;
+  endfunction
+
+  function bit pair_seen(input tb_tod_t tod, input bit [63:0] time_value, input int depth,
+                         output longint unsigned at_cycle);
+    int lo;
+    lo = (ports.size() > depth) ? ports.size() - depth : 0;
+    for (int i = ports.size() - 1; i >= lo; i--) begin
+      if (ports[i].tod == tod && ports[i].time_value == time_value) begin
+        at_cycle = ports[i].cycle;
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  function void report();
+    $display("%s: time domain: %0d cycles checked, %0d in reset, %0d mismatching, %0d time bus steps (%0d with the carry)",
+             test_name, cycles_checked, reset_cycles, mismatches, tr2_checked, tr2_carry);
+    $display("%s: time domain: %0d configuration windows, %0d closed by their bound, at most %0d hypotheses, %0d 1PPS changes taken one edge late",
+             test_name, windows, entries_forced, max_cands, cands[0].late);
+  endfunction
+endclass
