@@ -298,6 +298,40 @@ $(STATUS)/pcaps $(STATUS)/gate-pcaps:
 	rc=$$?; if [ $$rc -eq 0 ]; then echo PASS; else echo "FAIL exit code $$rc"; fi > $@
 
 # ============================================================================
+# Time-of-day counter
+# ============================================================================
+# The model's self-test, then every test of the list in the simulator and in
+# Verilator. The pattern rules below have shorter stems than the Kamet-TC
+# rules above, so they take the sim-tod- and verilator-tod- runs.
+TOD_TB_LIST   := dv/tod/tb/tb.f
+TOD_TB_TOP    := tb_tod_top
+TOD_TEST_LIST := dv/tod/tb/tests.txt
+TOD_TESTS     := $(call list_tests,$(TOD_TEST_LIST))
+TOD_VLT_DIR   := $(BUILD)/verilator-tod
+TOD_VLT_BIN   := $(TOD_VLT_DIR)/$(TOD_TB_TOP)
+
+PREFLIGHT     += tod-test-list
+RUNS          += tod-model $(TOD_TESTS:%=sim-tod-%) $(TOD_TESTS:%=verilator-tod-%)
+
+$(STATUS)/tod-test-list:
+	@$(call check_test_list,$(TOD_TEST_LIST)) > $@
+
+$(STATUS)/tod-model:
+	@$(call run_sim,tod-model,$(MAKE) --no-print-directory -C dv/tod/model BUILD=$(abspath $(BUILD))/tod-model test)
+
+$(STATUS)/sim-tod-%:
+	@mkdir -p $(OUT)/sim-tod/$*
+	@$(call run_sim,sim-tod-$*,$(call sim_run,$(TOD_TB_LIST),$(TOD_TB_TOP),$(call test_seed,$*),$(call test_args,$*,sim-tod)))
+
+$(STATUS)/verilator-tod-%: $(TOD_VLT_BIN)
+	@mkdir -p $(OUT)/verilator-tod/$*
+	@$(call run_sim,verilator-tod-$*,$(TOD_VLT_BIN) +verilator+seed+$(call test_seed,$*) +verilator+rand+reset+2 $(call test_args,$*,verilator-tod))
+
+.PHONY: $(TOD_VLT_BIN)
+$(TOD_VLT_BIN):
+	@$(call vlt_build,$(TOD_TB_LIST),$(TOD_TB_TOP),$(TOD_VLT_DIR),verilator-tod-build)
+
+# ============================================================================
 # Synthesis
 # ============================================================================
 # $(call synth_block,STEP,TOP,SDC,OUT_DIR,FILE_LIST,SOURCES,RESETS)
