@@ -396,3 +396,154 @@ synchronizer as ordinary paths of the local clock. The reset figures of
 
 The transmit and receive resets each reach one output, the stamp valid,
 because the stamp data flops have no reset.
+
+##############################
+Time-of-day counter design
+##############################
+
+10 Structure
+============
+
+The time-of-day counter (``kt_tod_top``) holds the units listed below. The top
+level only wires them and carries the port assertions. There is no RAM and no
+clock gate, and every signal that crosses between ``clk_i`` and ``pclk_i``
+passes a shared crossing wrapper.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 12 66
+
+   * - Module
+     - Clock
+     - Function
+   * - ``kt_tod_counter``
+     - ``clk_i``
+     - Configuration in use, command execution with the sequence rule, the
+       slew, steps and loads, and the two accumulators
+   * - ``kt_tod_accum``
+     - ``clk_i``
+     - Segmented accumulators of the time of day and the time bus, with the
+       carry-select nanosecond wrap and the output realignment
+   * - ``kt_tod_servo``
+     - ``clk_i``
+     - Sample clamp, step decision, PI filter on one shared multiplier, lock
+       and holdover states, adjustment in use
+   * - ``kt_tod_pps_in``
+     - ``clk_i``
+     - Synchronizer, filter and arming, capture, compensation, overtaking
+       steps, decisions and missing pulses
+   * - ``kt_tod_pps_out``
+     - ``clk_i``
+     - Time plus lead, boundaries, enable and the pulse
+   * - ``kt_tod_regs``, ``kt_tod_regs_cmd``
+     - ``pclk_i``
+     - APB4 registers, coherent reads, events, stall count, and the command
+       handshake with its drop and refusal rules
+   * - ``kt_cdc_mirror`` (two), ``kt_cdc_reset_sync``
+     - both
+     - Configuration and command mirror, status mirror, the time-domain reset
+       level on ``pclk_i``
+
+11 Time counter
+===============
+
+Both times are accumulated in units of 2\ :sup:`-48` ns, and neither sum can
+be closed in one 2.56 ns cycle at the slow corner, so each is cut into
+segments of at most 32 bits whose carries are registered. The increment of
+cycle ``m`` enters the lowest segments in cycle ``m+1``, the middle ones in
+``m+2`` and the top ones in ``m+3``, and the lower segments are delayed so
+that all bits of one cycle leave together. The time of day is split at
+fraction bit 32, at the nanoseconds and at the seconds, and the time bus at
+bits 32 and 64.
+
+The nanosecond segment adds the carry of the fraction, the nanoseconds of the
+period, the adjustment and the slew, and the nanosecond part of a step. A step
+is first split into its fraction bits and a nanosecond part brought into
+``[0, 10^9)`` with one second borrowed, so the nanosecond sum lies between one
+second below zero and two seconds above. Four candidates, the sum less zero to
+three seconds, are formed beside each other, and the last one that is not
+negative is taken. The seconds add the number of wraps in the same cycle. A
+load replaces the segments as they come to it, with the carries cleared.
+
+The increment itself is registered, because it changes only when the
+configuration, the servo's adjustment or the slew changes. A command is taken
+from the configuration copy in the cycle after the copy lands, together with
+the configuration, so a slew's clamp uses the period that comes with it. A
+servo step that meets a step or load command waits one cycle in a holding
+register. The events that the servo and the 1PPS input see are delayed to the
+cycle in which the change first shows on the early time, which is four
+cycles after the command.
+
+12 Servo
+========
+
+The servo runs one sample at a time on a fixed schedule of 16 busy cycles.
+The sample is clamped and negated in the first two cycles, the step decision,
+the lock count and the next state are formed in the third and fourth, and the
+step leaves in the fourth, so the counter executes it in ``s+4``. One 48 x 16
+multiplier serves both gains: the sample is split into three 16-bit limbs, the
+integral term is formed first and the proportional term after it. The shift
+rounds half up by adding the bit below the cut before an arithmetic right
+shift, and a left shift saturates by comparing the bits that would leave. The
+integrator and the adjustment are summed and clamped in their own cycles, and
+every result is committed together in ``s+17``. Events and missing pulses that
+arrive in the busy time are collected and applied after the commit, then the
+mode change is judged from its two ends. Only the clamp to a new limit acts in
+every cycle, so the adjustment never leaves the limit in use.
+
+13 1PPS paths
+=============
+
+``pps_i`` passes a synchronizer whose flops start high, so a level already
+high at the end of a reset is not taken as an edge. The filter counts the
+synchronized high run, and the capture takes the early time of day in the
+cycle the count reaches the filter width. Each captured edge is held in one
+of three slots with its capture cycle, its time bus value and the running sum
+of the steps at capture. At the decision the step sum is read again, so the
+steps between capture and decision are added as one difference, and a load in
+that window marks the slot discarded. The compensation and the holdoff
+difference are formed while the edge waits, and the slot is read a cycle
+before the final sum so that the sum starts from a flop. The missing-pulse
+test compares the time bus with its reference as one three-term sum.
+
+The output adds the lead to the early time of day, which can carry twice into
+the seconds, compares the seconds with those of the cycle before to find a
+boundary, takes the enable there, and registers the pulse, so ``pps_o`` leaves
+a flop aligned with ``tod_o``.
+
+14 Registers and crossings
+==========================
+
+The register file keeps the configuration registers, the command registers
+and the counters on ``pclk_i``, and sends the configuration, the apply bit,
+the current command with its number and the counter clear number as one
+bundle through the configuration mirror. The status bundle carries the
+configuration in use, the executed number, the time of day and the time bus
+of one cycle, the last capture, the servo's values and the counters back. A
+read takes its data in the setup phase from registers and the current status
+copy, so it never waits on ``clk_i``, and the first word of a group loads the
+others into a holding register. The command handshake sits in its own module.
+It refuses a write while the command is busy, judges the operands in the
+setup phase, and marks a pending command dropped when the time-domain reset
+level is seen. It treats the status copy as stale from a time-domain reset
+until a new copy lands, because a reset too short to invalidate the copy would
+otherwise show the time domain ready with the old executed number.
+
+The mirrors are the shared ``kt_cdc_mirror``, so both ends are reset by either
+domain and the receiver's copy is valid only after its first copy. The time
+domain tells the first copy after any reset from the copy-valid level and takes
+its command and clear numbers without acting on them. The two mirrors carry
+wide bundles, about 700 and 1,000 bits, because the status includes the
+configuration in use that software reads back after a register reset.
+
+15 Resets
+=========
+
+``rst_ni`` clears the accumulators, the configuration in use (to the reset
+configuration), the slew, the servo, both 1PPS units and the counters, and
+through the mirrors it clears both copies. ``prst_ni`` clears the registers
+and, through the mirrors, both copies, while the time domain keeps running
+with its configuration in use, because the copies that follow carry the apply
+bit clear. The time-domain reset level reaches the register file through a
+reset synchronizer of ``rst_ni`` itself, so it is right in the first cycle
+after a register reset.
