@@ -27,7 +27,7 @@ __extension__ typedef __int128 i128;
 #define TIMEOUT_RESET  1500000000u
 #define WIDTH_RESET    100000000u
 
-#define REG_WORDS      23   /* CTRL at word 1 to PPS_OUT_WIDTH at word 22 */
+#define REG_WORDS      47   /* CTRL at word 1 to PPS_COMP_HI at word 46 */
 #define RING           8
 #define STEP_LOG       16
 #define QUEUE          16
@@ -53,11 +53,11 @@ typedef struct {
   uint32_t ki_mantissa;
   int ki_shift;
   uint64_t step_threshold;
-  uint32_t lock_threshold;
-  uint32_t unlock_threshold;
+  uint64_t lock_threshold;
+  uint64_t unlock_threshold;
   uint32_t lock_count;
   uint32_t pps_filter;
-  int32_t pps_comp;
+  int64_t pps_comp;
   uint32_t pps_window;
   uint32_t pps_holdoff;
   uint32_t pps_timeout;
@@ -84,7 +84,7 @@ typedef struct {
   uint64_t raw_sec;
   int64_t raw_sub;     /* 2^-16 ns */
   uint64_t time_c;
-  int32_t comp;
+  int64_t comp;
   uint32_t holdoff;
   uint32_t window;
 } edge_t;
@@ -310,6 +310,12 @@ static void cfg_reset(cfg_t *cfg)
   cfg->pps_out_width = WIDTH_RESET;
 }
 
+/* CTRL to PPS_OUT_WIDTH, and the three high words at 0x0B0 to 0x0B8 */
+static int config_word(int word)
+{
+  return (word >= 1 && word <= 22) || (word >= 44 && word <= 46);
+}
+
 static uint32_t cfg_word(const cfg_t *cfg, int word)
 {
   switch (word) {
@@ -328,16 +334,19 @@ static uint32_t cfg_word(const cfg_t *cfg, int word)
     case 10: return cfg->ki_mantissa | (uint32_t)(cfg->ki_shift & 0x3F) << 16;
     case 11: return (uint32_t)cfg->step_threshold;
     case 12: return (uint32_t)(cfg->step_threshold >> 32) & 0x7FFF;
-    case 13: return cfg->lock_threshold;
-    case 14: return cfg->unlock_threshold;
+    case 13: return (uint32_t)cfg->lock_threshold;
+    case 14: return (uint32_t)cfg->unlock_threshold;
     case 15: return cfg->lock_count;
     case 16: return cfg->pps_filter;
-    case 17: return (uint32_t)cfg->pps_comp;
+    case 17: return (uint32_t)(uint64_t)cfg->pps_comp;
     case 18: return cfg->pps_window;
     case 19: return cfg->pps_holdoff;
     case 20: return cfg->pps_timeout;
     case 21: return cfg->pps_out_lead;
     case 22: return cfg->pps_out_width;
+    case 44: return (uint32_t)(cfg->lock_threshold >> 32) & 0x7FFF;
+    case 45: return (uint32_t)(cfg->unlock_threshold >> 32) & 0x7FFF;
+    case 46: return (uint32_t)((uint64_t)cfg->pps_comp >> 32) & 0x3FFF;
     default: return 0;
   }
 }
@@ -355,11 +364,11 @@ static void cfg_from_words(cfg_t *cfg, const uint32_t *w)
   cfg->ki_mantissa = w[10] & 0xFFFF;
   cfg->ki_shift = shift_of((int)(w[10] >> 16));
   cfg->step_threshold = (uint64_t)(w[12] & 0x7FFF) << 32 | w[11];
-  cfg->lock_threshold = w[13];
-  cfg->unlock_threshold = w[14];
+  cfg->lock_threshold = (uint64_t)(w[44] & 0x7FFF) << 32 | w[13];
+  cfg->unlock_threshold = (uint64_t)(w[45] & 0x7FFF) << 32 | w[14];
   cfg->lock_count = w[15] & 0xFF;
   cfg->pps_filter = w[16] & 0xFF;
-  cfg->pps_comp = (int32_t)w[17];
+  cfg->pps_comp = sign_extend((uint64_t)(w[46] & 0x3FFF) << 32 | w[17], 46);
   cfg->pps_window = w[18] & 0x3FFFFFFF;
   cfg->pps_holdoff = w[19];
   cfg->pps_timeout = w[20];
@@ -372,9 +381,10 @@ void ktm_config(void *vh, unsigned long long period_ns,
                 int pps_out_en, long long freq_adj,
                 unsigned long long freq_limit, int kp_mantissa, int kp_shift,
                 int ki_mantissa, int ki_shift,
-                unsigned long long step_threshold, int lock_threshold,
-                int unlock_threshold, int lock_count, int pps_filter,
-                int pps_comp, int pps_window, int pps_holdoff,
+                unsigned long long step_threshold,
+                unsigned long long lock_threshold,
+                unsigned long long unlock_threshold, int lock_count,
+                int pps_filter, long long pps_comp, int pps_window, int pps_holdoff,
                 int pps_timeout, int pps_out_lead, int pps_out_width)
 {
   model_t *h = handle(vh);
@@ -390,11 +400,11 @@ void ktm_config(void *vh, unsigned long long period_ns,
   cfg->ki_mantissa = (uint32_t)ki_mantissa & 0xFFFF;
   cfg->ki_shift = shift_of(ki_shift);
   cfg->step_threshold = step_threshold & 0x7FFFFFFFFFFFull;
-  cfg->lock_threshold = (uint32_t)lock_threshold;
-  cfg->unlock_threshold = (uint32_t)unlock_threshold;
+  cfg->lock_threshold = lock_threshold & 0x7FFFFFFFFFFFull;
+  cfg->unlock_threshold = unlock_threshold & 0x7FFFFFFFFFFFull;
   cfg->lock_count = (uint32_t)lock_count & 0xFF;
   cfg->pps_filter = (uint32_t)pps_filter & 0xFF;
-  cfg->pps_comp = pps_comp;
+  cfg->pps_comp = sign_extend((uint64_t)pps_comp, 46);
   cfg->pps_window = (uint32_t)pps_window & 0x3FFFFFFF;
   cfg->pps_holdoff = (uint32_t)pps_holdoff;
   cfg->pps_timeout = (uint32_t)pps_timeout;
@@ -406,7 +416,7 @@ void ktm_write_reg(void *vh, int addr, int data)
 {
   model_t *h = handle(vh);
   int word = (addr & 0xFFC) >> 2;
-  if (word >= 1 && word < REG_WORDS) {
+  if (config_word(word)) {
     h->regs[word] = (uint32_t)data;
   }
 }
@@ -424,7 +434,7 @@ int ktm_in_use_reg(void *vh, int addr)
   if (offset >= 0x200) {
     offset -= 0x200;
   }
-  if ((offset & 3) != 0 || offset < 0x004 || offset >= REG_WORDS * 4) {
+  if ((offset & 3) != 0 || !config_word(offset >> 2)) {
     return 0;
   }
   return (int)cfg_word(&h->cfg, offset >> 2);
@@ -463,7 +473,7 @@ void *ktm_new(void)
   }
   cfg_reset(&cfg);
   for (word = 1; word < REG_WORDS; word++) {
-    h->regs[word] = cfg_word(&cfg, word);
+    h->regs[word] = config_word(word) ? cfg_word(&cfg, word) : 0;
   }
   ktm_reset(h);
   return h;
@@ -781,7 +791,7 @@ int ktm_servo_sample(void *vh, long long e, long long *step_offset,
  * ===========================================================================
  */
 long long ktm_phase_error(unsigned long long raw_sec, int raw_ns,
-                          int raw_frac, int comp, long long steps,
+                          int raw_frac, long long comp, long long steps,
                           unsigned long long *comp_sec, int *comp_ns,
                           int *comp_frac)
 {

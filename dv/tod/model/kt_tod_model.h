@@ -88,27 +88,30 @@ int ktm_same(void *a, void *b);
  * ===========================================================================
  */
 /* Whole configuration, in use from the next cycle run. 64-bit fields carry
- * their register bits only (period fraction 48, limit 63, step threshold
- * 47); 32-bit fields are the register words. */
+ * their register bits only (period fraction 48, limit 63, step, lock and
+ * unlock thresholds 47, compensation 46 and signed); 32-bit fields are the
+ * register words. */
 void ktm_config(void *h, unsigned long long period_ns,
                 unsigned long long period_frac, int servo_mode, int step_mode,
                 int pps_out_en, long long freq_adj,
                 unsigned long long freq_limit, int kp_mantissa, int kp_shift,
                 int ki_mantissa, int ki_shift,
-                unsigned long long step_threshold, int lock_threshold,
-                int unlock_threshold, int lock_count, int pps_filter,
-                int pps_comp, int pps_window, int pps_holdoff,
+                unsigned long long step_threshold,
+                unsigned long long lock_threshold,
+                unsigned long long unlock_threshold, int lock_count,
+                int pps_filter, long long pps_comp, int pps_window, int pps_holdoff,
                 int pps_timeout, int pps_out_lead, int pps_out_width);
 
 /* Register image: a write to a configuration register (CTRL to
- * PPS_OUT_WIDTH, byte address, full word) is staged, and ktm_apply puts
+ * PPS_OUT_WIDTH and the high words at 0x0B0 to 0x0B8, byte address, full
+ * word) is staged, and ktm_apply puts
  * the staged image in use from the next cycle run. Writes to other
  * addresses are ignored. A new handle stages the reset values. */
 void ktm_write_reg(void *h, int addr, int data);
 void ktm_apply(void *h);
 
-/* Word of the configuration in use as the registers at 0x204 to 0x258
- * return it (addr is either the register's offset or 0x200 plus it). CTRL
+/* Word of the configuration in use as the registers at 0x204 to 0x258 and
+ * 0x2B0 to 0x2B8 return it (addr is either the register's offset or 0x200 plus it). CTRL
  * bit 0 reads 0. Returns 0 for other addresses. */
 int ktm_in_use_reg(void *h, int addr);
 
@@ -208,7 +211,7 @@ int ktm_servo_sample(void *h, long long e, long long *step_offset,
 /* Phase error of a raw capture (tod_o format) under compensation comp and
  * the sum of overtaking steps, with the compensated capture */
 long long ktm_phase_error(unsigned long long raw_sec, int raw_ns,
-                          int raw_frac, int comp, long long steps,
+                          int raw_frac, long long comp, long long steps,
                           unsigned long long *comp_sec, int *comp_ns,
                           int *comp_frac);
 

@@ -47,10 +47,10 @@ package ktm_dpi_pkg;
                                           input int kp_mantissa, input int kp_shift,
                                           input int ki_mantissa, input int ki_shift,
                                           input longint unsigned step_threshold,
-                                          input int lock_threshold,
-                                          input int unlock_threshold,
+                                          input longint unsigned lock_threshold,
+                                          input longint unsigned unlock_threshold,
                                           input int lock_count, input int pps_filter,
-                                          input int pps_comp, input int pps_window,
+                                          input longint pps_comp, input int pps_window,
                                           input int pps_holdoff, input int pps_timeout,
                                           input int pps_out_lead,
                                           input int pps_out_width);
@@ -136,7 +136,7 @@ package ktm_dpi_pkg;
 
   import "DPI-C" function longint ktm_phase_error(input longint unsigned raw_sec,
                                                   input int raw_ns, input int raw_frac,
-                                                  input int comp, input longint steps,
+                                                  input longint comp, input longint steps,
                                                   output longint unsigned comp_sec,
                                                   output int comp_ns,
                                                   output int comp_frac);
