@@ -81,11 +81,11 @@ typedef struct {
   int ki_mantissa;
   int ki_shift;
   uint64_t step_threshold;
-  uint32_t lock_threshold;
-  uint32_t unlock_threshold;
+  uint64_t lock_threshold;
+  uint64_t unlock_threshold;
   int lock_count;
   int pps_filter;
-  int32_t pps_comp;
+  int64_t pps_comp;
   uint32_t pps_window;
   uint32_t pps_holdoff;
   uint32_t pps_timeout;
@@ -114,7 +114,7 @@ static void use(void *h, const config_t *c)
   ktm_config(h, c->period_ns, c->period_frac, c->servo_mode, c->step_mode,
              c->pps_out_en, c->freq_adj, c->freq_limit, c->kp_mantissa,
              c->kp_shift, c->ki_mantissa, c->ki_shift, c->step_threshold,
-             (int)c->lock_threshold, (int)c->unlock_threshold, c->lock_count,
+             c->lock_threshold, c->unlock_threshold, c->lock_count,
              c->pps_filter, c->pps_comp, (int)c->pps_window,
              (int)c->pps_holdoff, (int)c->pps_timeout, (int)c->pps_out_lead,
              (int)c->pps_out_width);
@@ -341,7 +341,10 @@ static void test_registers(void)
           (uint32_t)ktm_in_use_reg(h, 0x200 + 4 * word));
   }
   check(ktm_in_use_reg(h, 0x200) == 0 && ktm_in_use_reg(h, 0x25C) == 0 &&
-        ktm_in_use_reg(h, 0x206) == 0, "in-use read outside the map is 0");
+        ktm_in_use_reg(h, 0x206) == 0 && ktm_in_use_reg(h, 0x2AC) == 0 &&
+        ktm_in_use_reg(h, 0x2BC) == 0, "in-use read outside the map is 0");
+  check(ktm_in_use_reg(h, 0x2B0) == 0 && ktm_in_use_reg(h, 0x2B4) == 0 &&
+        ktm_in_use_reg(h, 0x2B8) == 0, "high words reset to 0");
   check(ktm_freq_limit(h) == 0, "reset limit 0");
 
   /* staged image put in use */
@@ -361,6 +364,28 @@ static void test_registers(void)
   check(ktm_in_use_reg(h, 0x230) == 0x7FFF, "STEP_THRESHOLD_HI keeps 15 bits");
   check(ktm_in_use_reg(h, 0x248) == 0x3FFFFFFF, "PPS_WINDOW keeps 30 bits");
   check(ktm_in_use_reg(h, 0x024) == 0x3F1234, "in-use read by plain offset");
+
+  /* 47-bit thresholds and the 46-bit signed compensation */
+  ktm_write_reg(h, 0x034, 0x89ABCDEF);
+  ktm_write_reg(h, 0x0B0, 0xFFFF1234);
+  ktm_write_reg(h, 0x038, 0x01234567);
+  ktm_write_reg(h, 0x0B4, 0x7FFF);
+  ktm_write_reg(h, 0x044, 0x00000010);
+  ktm_write_reg(h, 0x0B8, 0xFFFFFFFF);
+  ktm_write_reg(h, 0x0BC, 0x1);
+  ktm_apply(h);
+  check((uint32_t)ktm_in_use_reg(h, 0x234) == 0x89ABCDEF &&
+        ktm_in_use_reg(h, 0x2B0) == 0x1234, "LOCK_THRESHOLD keeps 47 bits");
+  check(ktm_in_use_reg(h, 0x2B4) == 0x7FFF, "UNLOCK_THRESHOLD_HI keeps 15 bits");
+  check(ktm_in_use_reg(h, 0x244) == 0x10 && ktm_in_use_reg(h, 0x2B8) == 0x3FFF,
+        "PPS_COMP_HI keeps 14 bits");
+  {
+    unsigned long long sec;
+    int ns;
+    int frac;
+    long long e = ktm_phase_error(5, 0, 0, -((1ll << 32) - 16), 0, &sec, &ns, &frac);
+    check(e == (1ll << 32) - 16, "a compensation past 32 bits: %lld", e);
+  }
 
   /* L = min(FREQ_LIMIT, floor(P / 4)) */
   config_reset(&c);
@@ -856,6 +881,26 @@ static void test_servo_arithmetic(void)
   ktm_servo_sample(h, 100, &offset, &state, &lock, &integ, &adj, &clamped);
   check(lock == 0, "a sample at the lock threshold clears the count");
 
+  /* thresholds past 32 bits */
+  c.lock_threshold = 1ull << 40;
+  c.unlock_threshold = 1ull << 41;
+  c.lock_count = 2;
+  c.step_threshold = 1ull << 46;
+  use(h, &c);
+  ktm_servo_sample(h, (int64_t)1 << 42, &offset, &state, &lock, &integ, &adj, &clamped);
+  ktm_servo_sample(h, (1ll << 40) - 1, &offset, &state, &lock, &integ, &adj, &clamped);
+  check(lock == 1 && state == KTM_STATE_TRACKING, "below a 2^40 lock threshold counts");
+  ktm_servo_sample(h, -(1ll << 40) + 1, &offset, &state, &lock, &integ, &adj, &clamped);
+  check(lock == 2 && state == KTM_STATE_LOCKED, "locked with 47-bit thresholds");
+  ktm_servo_sample(h, 1ll << 41, &offset, &state, &lock, &integ, &adj, &clamped);
+  check(state == KTM_STATE_LOCKED, "at a 2^41 unlock threshold stays locked");
+  ktm_servo_sample(h, (1ll << 41) + 1, &offset, &state, &lock, &integ, &adj, &clamped);
+  check(state == KTM_STATE_TRACKING, "above a 2^41 unlock threshold unlocks");
+  c.lock_threshold = 100;
+  c.unlock_threshold = 200;
+  c.lock_count = 3;
+  use(h, &c);
+
   /* steps and step modes */
   c.step_threshold = 1000;
   c.step_mode = 1;
@@ -927,8 +972,8 @@ static void test_servo_arithmetic(void)
         c.ki_mantissa = (int)rnd(0x10000);
         c.ki_shift = (int)rnd_range(-32, 31);
         c.step_threshold = rnd(1ull << 47);
-        c.lock_threshold = (uint32_t)rnd64();
-        c.unlock_threshold = (uint32_t)rnd64();
+        c.lock_threshold = rnd(2) ? (uint32_t)rnd64() : rnd64() >> 17;
+        c.unlock_threshold = rnd(2) ? (uint32_t)rnd64() : rnd64() >> 17;
         c.lock_count = (int)rnd(6);
         use(h, &c);
       }
@@ -1334,7 +1379,7 @@ static void test_pps_in(void)
   }
 
   /* compensation applied */
-  c.pps_comp = (int32_t)(5 << 16) + 7;
+  c.pps_comp = (5 << 16) + 7;
   use(h, &c);
   idle_until(h, ktm_cycles(h) + 40);
   r = plain_pulse(h, 3);
@@ -1645,6 +1690,13 @@ static void test_pps_in(void)
     c.pps_holdoff = 0;
     use(h, &c);
   }
+
+  /* a compensation of three periods, past 32 bits */
+  c.pps_comp = ((int64_t)300000 << 16) + (50 << 16);
+  use(h, &c);
+  r = edge_at_second(h, 24, 6);
+  check(r.accepted && r.e > -(1000 << 16) && r.e < (1000 << 16),
+        "compensation of 300 us: e %lld", r.e);
 
   /* counter clear loses the events of its cycle */
   ktm_clear_counters(h);
