@@ -64,17 +64,16 @@ typedef struct {
   int ki_mantissa;
   int ki_shift;
   uint64_t step_threshold;  /* 2^-16 ns */
-  uint32_t lock_threshold;
-  uint32_t unlock_threshold;
+  uint64_t lock_threshold;
+  uint64_t unlock_threshold;
   int lock_count;
   uint64_t freq_limit;      /* 2^-48 ns per cycle */
   int step_mode;
   int pps_filter;
-  int32_t pps_comp;
+  int64_t pps_comp;
   uint32_t pps_window;
   uint32_t pps_holdoff;
   uint32_t pps_timeout;
-  int report_only;          /* figures printed, no check counted */
   int exact_comp;           /* PPS_COMP is (F + 2) periods */
   int target_lock;          /* samples */
   double target_phase;      /* ns */
@@ -106,8 +105,8 @@ static void configure(void *h, const setup_t *s)
 {
   ktm_config(h, s->period_ns, s->period_frac, KTM_MODE_PPS, s->step_mode, 0, 0,
              s->freq_limit, s->kp_mantissa, s->kp_shift, s->ki_mantissa,
-             s->ki_shift, s->step_threshold, (int)s->lock_threshold,
-             (int)s->unlock_threshold, s->lock_count, s->pps_filter, s->pps_comp,
+             s->ki_shift, s->step_threshold, s->lock_threshold,
+             s->unlock_threshold, s->lock_count, s->pps_filter, s->pps_comp,
              (int)s->pps_window, (int)s->pps_holdoff, (int)s->pps_timeout, 0,
              100000000);
 }
@@ -414,16 +413,18 @@ static void print_setup(const setup_t *s)
   printf("  KI               mantissa %d, shift %d\n", s->ki_mantissa, s->ki_shift);
   printf("  STEP_THRESHOLD   %llu (%.0f ns)\n", (unsigned long long)s->step_threshold,
          (double)s->step_threshold / 65536.0);
-  printf("  LOCK_THRESHOLD   %u (%.1f ns)\n", s->lock_threshold, s->lock_threshold / 65536.0);
-  printf("  UNLOCK_THRESHOLD %u (%.1f ns)\n", s->unlock_threshold,
-         s->unlock_threshold / 65536.0);
+  printf("  LOCK_THRESHOLD   %llu (%.1f ns)\n", (unsigned long long)s->lock_threshold,
+         (double)s->lock_threshold / 65536.0);
+  printf("  UNLOCK_THRESHOLD %llu (%.1f ns)\n", (unsigned long long)s->unlock_threshold,
+         (double)s->unlock_threshold / 65536.0);
   printf("  LOCK_COUNT       %d\n", s->lock_count);
   printf("  FREQ_LIMIT       %llu (%.1f ppm of the period)\n",
          (unsigned long long)s->freq_limit,
          (double)s->freq_limit / (double)(i128)period_of(s) * 1e6);
   printf("  STEP_MODE        %d\n", s->step_mode);
   printf("  PPS_FILTER       %d\n", s->pps_filter);
-  printf("  PPS_COMP         %d (%.3f ns)\n", s->pps_comp, s->pps_comp / 65536.0);
+  printf("  PPS_COMP         %lld (%.3f ns)\n", (long long)s->pps_comp,
+         (double)s->pps_comp / 65536.0);
   printf("  PPS_WINDOW       %u ns\n", s->pps_window);
   printf("  PPS_HOLDOFF      %u ns\n", s->pps_holdoff);
   printf("  PPS_TIMEOUT      %u ns\n", s->pps_timeout);
@@ -460,9 +461,6 @@ static void campaign(const setup_t *s, int random_runs, int samples, int hold_se
     }
     r = run(s, offset, phase, clock_phase, samples, hold_seconds, 0);
     add(&sum, s, &r, hold_seconds > 0);
-    if (s->report_only) {
-      continue;
-    }
     check(r.lock_sample > 0 && r.lock_sample <= s->target_lock);
     check(r.max_phase <= s->target_phase);
     if (s->target_freq > 0) {
@@ -515,9 +513,8 @@ static void campaign(const setup_t *s, int random_runs, int samples, int hold_se
     printf("%s: holdover worst held freq     %.4f ppb\n", s->name, sum.worst_hold_freq);
     printf("%s: runs not in holdover         %d\n", s->name, sum.hold_missing);
   }
-  printf("%s: runs missing a target: lock %d, phase %d, frequency %d, holdover %d%s\n",
-         s->name, sum.lock_miss, sum.phase_miss, sum.freq_miss, sum.hold_miss,
-         s->report_only ? " (figures only, not counted as checks)" : "");
+  printf("%s: runs missing a target: lock %d, phase %d, frequency %d, holdover %d\n",
+         s->name, sum.lock_miss, sum.phase_miss, sum.freq_miss, sum.hold_miss);
 }
 
 /* ===========================================================================
@@ -568,8 +565,7 @@ int main(int argc, char **argv)
   uint64_t seed = argc > 1 ? strtoull(argv[1], NULL, 0) : 1;
   int runs = argc > 2 ? atoi(argv[2]) : 200;
   setup_t chip;
-  setup_t slow;
-  setup_t fast;
+  setup_t rtl;
 
   /* 390.625 MHz, 1 s samples, the block's targets */
   derive(&chip, "loop_390MHz", 2, 157625986957967ull, 64, 25, 0.7, 0.2);
@@ -585,33 +581,18 @@ int main(int argc, char **argv)
   chip.target_phase = 4.0;
   chip.target_freq = 1.0;
 
-  /* RTL loop test: 1 ms period, a second is 1,000 cycles */
-  derive(&slow, "loop_1ms", 1000000, 0, 1000000, 1, 0.7, 0.2);
-  slow.step_threshold = 10000000ull << 16;
-  slow.lock_threshold = 0xFFFFFFFFu;    /* the widest, 65.5 us */
-  slow.unlock_threshold = 0xFFFFFFFFu;
-  slow.lock_count = 1;
-  slow.pps_filter = 1;
-  slow.pps_comp = 0x7FFFFFFF;   /* the widest compensation, 32.8 us */
-  slow.pps_window = 20000000;
-  slow.target_lock = 64;
-  slow.target_phase = 2.0 * 1000000;
-  slow.target_freq = 0;
-  slow.report_only = 1;
-
-  /* RTL loop test where (F + 2) periods fit PPS_COMP: 10 us period */
-  derive(&fast, "loop_10us", 10000, 0, 10000, 1, 0.7, 0.2);
-  fast.step_threshold = 1000000ull << 16;
-  fast.lock_threshold = 20000u << 16;
-  fast.unlock_threshold = 40000u << 16;
-  fast.lock_count = 8;
-  fast.pps_filter = 1;
-  fast.pps_comp = (int32_t)(3 * 10000) << 16;
-  fast.exact_comp = 1;
-  fast.pps_window = 200000;
-  fast.target_lock = 64;
-  fast.target_phase = 2.0 * 10000;
-  fast.target_freq = 0;
+  /* RTL loop test: 1 ms period, a second is 1,000 cycles, its targets */
+  derive(&rtl, "loop_1ms", 1000000, 0, 1000000, 1, 0.7, 0.2);
+  rtl.step_threshold = 10000000ull << 16;
+  rtl.lock_threshold = 2000000ull << 16;
+  rtl.unlock_threshold = 4000000ull << 16;
+  rtl.lock_count = 8;
+  rtl.pps_filter = 1;
+  rtl.pps_comp = (int64_t)3000000 << 16;   /* (F + 2) periods */
+  rtl.exact_comp = 1;
+  rtl.pps_window = 20000000;
+  rtl.target_lock = 64;
+  rtl.target_phase = 2.0 * 1000000;
 
   printf("tod_loop: seed %llu\n", (unsigned long long)seed);
   if (getenv("LOOP_TRACE")) {
@@ -619,8 +600,7 @@ int main(int argc, char **argv)
     return 0;
   }
   campaign(&chip, runs, 300, 100, seed);
-  campaign(&slow, runs / 4, 200, 100, seed + 1);
-  campaign(&fast, runs / 4, 200, 100, seed + 2);
+  campaign(&rtl, runs, 200, 100, seed + 1);
   printf("tod_loop: %d passed, %d failed\n", passed, failed);
   return failed == 0 && passed > 0 ? 0 : 1;
 }
