@@ -233,7 +233,7 @@ class tb_tod_cand;
         c.clear_count != clear_count || c.op != op || c.level != level ||
         c.just_late != just_late || c.log.size() != log.size() || c.periods != periods)
       return 1'b0;
-    return model_same(c.h, h) && same_outputs(c);
+    return same_outputs(c) && model_same(c.h, h);
   endfunction
 
   // The ports of the last cycle run are checked at the next edge, and the

@@ -10,8 +10,8 @@ package tb_tod_pkg;
   // ==========================================================================
   localparam int NUM_CFG_WORDS = 25;   // CTRL to PPS_OUT_WIDTH, then the three high words
   localparam int NUM_CNT       = 6;
-  localparam int MAX_CANDS     = 96;
-  localparam int HISTORY       = 512;  // cycles of port values kept for register checks
+  localparam int MAX_CANDS     = 512;
+  localparam int HISTORY       = 4096; // cycles of port values kept for register checks
 
 
   localparam longint unsigned NS_PER_SEC = 64'd1_000_000_000;

@@ -416,6 +416,34 @@ class tb_tod_tests;
   endfunction
 
   // ==========================================================================
+  // A command aimed at a cycle
+  // ==========================================================================
+  // The landing latency of a command, in clk_i cycles, as last measured
+  int latency = 10;
+
+  // Writes CMD so that the command executes near the clk_i edge at exec_fs,
+  // offset by skew cycles, with the operands already written. The measured
+  // latency aims the next command.
+  task aimed_command(input bit [2:0] code, input longint unsigned exec_fs, input int skew);
+    longint unsigned write_fs;
+    longint unsigned write_cycle;
+    longint unsigned back;
+    bit              ok;
+    back = 64'(latency + skew) * t_ck.period_fs + 64'd2 * p_ck.period_fs;
+    write_fs = (exec_fs > back) ? exec_fs - back : 0;
+    while (p_ck.now_fs() + p_ck.period_fs < write_fs) @(posedge p_ck.clk);
+    apb.command(code, ok);
+    write_cycle = td.cycle;
+    if (!ok) return;
+    wait_cycles(bound_clk + 2 + int'(64'(bound_pclk) * p_ck.period_fs / t_ck.period_fs));
+    begin
+      longint executed_at;
+      executed_at = (code == KT_TOD_CMD_LOAD) ? td.cands[0].cmd_load_cycle : td.cands[0].cmd_step_cycle;
+      if (executed_at > longint'(write_cycle)) latency = int'(executed_at - longint'(write_cycle));
+    end
+  endtask
+
+  // ==========================================================================
   // Test selection
   // ==========================================================================
   virtual task run(input string name);

@@ -241,17 +241,14 @@ class tb_tod_tests_servo extends tb_tod_tests_time;
     wait_landing();
     for (int t = 0; t < 30 && td.cands[0].overtaken == 0; t++) begin
       longint unsigned rise;
-      longint unsigned write_fs;
-      int              ahead;
-      bit              ok;
       apb.wait_idle();
       apb.set_args($urandom, {16'd0, 16'(urange(1, 3000))}, 0, 0);
-      rise = tod_time((64'(td.ports[$].tod.ns) + 64'd600_000_000) % NS_PER_SEC, 60);
+      rise = tod_time((64'(td.ports[$].tod.ns) + 64'd600_000_000) % NS_PER_SEC, 60 + 2 * latency) +
+             64'((t / 5) % 4) * t_ck.period_fs;
       pps.pulse_cycles(rise, 20);
-      ahead    = filter + 2 - (t % 16);
-      write_fs = rise + 64'(ahead) * t_ck.period_fs - 64'd2 * p_ck.period_fs;
-      while (p_ck.now_fs() + p_ck.period_fs < write_fs) @(posedge p_ck.clk);
-      apb.command(KT_TOD_CMD_STEP, ok);
+      // captured in cycle c = k + F + 2, overtaken by a step executed in
+      // cycles c - 4 to c + 1
+      aimed_command(KT_TOD_CMD_STEP, rise + 64'(filter) * t_ck.period_fs, (t % 5) - 2);
       while (t_ck.now_fs() < rise) @(posedge t_ck.clk);
       wait_cycles(filter + 14);
       check_edge(rise, 1'b1);

@@ -144,22 +144,25 @@ class tb_tod_tests_time extends tb_tod_tests;
     wait_landing();
     for (int t = 0; t < tries; t++) begin
       longint unsigned rise;
-      longint unsigned write_fs;
-      int              ahead;
-      bit              ok;
       if ((with_load ? td.cands[0].meet_load : td.cands[0].meet_step) != 0) break;
       apb.wait_idle();
       if (with_load) apb.set_args($urandom & 32'hFFFF, 32'(urange(0, 999_999_999)), $urandom, 0);
       else apb.set_args($urandom, {16'd0, 16'($urandom)}, 0, 0);
       wait_cycles(20);
-      rise = t_ck.edge_fs + 64'd60 * t_ck.period_fs + t_ck.period_fs / 3;
+      // the mirror lands copies on its own round trip, so the edge moves
+      // against it by a cycle every few tries
+      rise = t_ck.edge_fs + 64'(40 + latency + (t / 5) % 4) * t_ck.period_fs + t_ck.period_fs / 3;
       pps.pulse_cycles(rise, 6);
-      // the servo step is due 14 cycles after the edge that samples the rise
-      ahead    = 14 - (t % 24);
-      write_fs = rise + 64'(ahead) * t_ck.period_fs - 64'd2 * p_ck.period_fs;
-      while (p_ck.now_fs() + p_ck.period_fs < write_fs) @(posedge p_ck.clk);
-      apb.command(with_load ? KT_TOD_CMD_LOAD : KT_TOD_CMD_STEP, ok);
+      // the servo step is due 14 cycles after the edge k that samples the
+      // rise, which is one period after the edge before the rise
+      aimed_command(with_load ? KT_TOD_CMD_LOAD : KT_TOD_CMD_STEP,
+                    rise - t_ck.period_fs / 3 + 64'd15 * t_ck.period_fs, (t % 5) - 2);
       wait_cycles(60);
+      if (verbose)
+        tb_note($sformatf("meeting try %0d: sample in cycle %0d, command in cycle %0d, servo step in cycle %0d, latency %0d",
+                          t, td.cands[0].sample_cycle,
+                          with_load ? td.cands[0].cmd_load_cycle : td.cands[0].cmd_step_cycle,
+                          td.cands[0].step_cycle, latency));
     end
     wait_landing();
   endtask
@@ -212,8 +215,8 @@ class tb_tod_tests_time extends tb_tod_tests;
 
     // the servo's steps meet a step and a load command
     change_period(68'd1_000_000 << 48);
-    meet_servo_steps(48, 1'b0);
-    meet_servo_steps(48, 1'b1);
+    meet_servo_steps(96, 1'b0);
+    meet_servo_steps(96, 1'b1);
     apb.set_ctrl(1'b1, 0, 0, 1'b1);
     wait_landing();
     wait_cycles(2000);

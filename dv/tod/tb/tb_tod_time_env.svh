@@ -397,7 +397,8 @@ class tb_tod_time_env;
       cands = kept;
     end
     if (cands.size() > max_cands) max_cands = cands.size();
-    if (verbose && cands.size() > 40 && !dumped) begin
+    if (cands.size() == 1) dumped = 1'b0;
+    if (verbose && cands.size() > 200 && !dumped) begin
       dumped = 1'b1;
       foreach (cands[i]) begin
         longint unsigned sec;
