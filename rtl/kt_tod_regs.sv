@@ -136,11 +136,14 @@ module kt_tod_regs
       KT_TOD_REG_KI:             word = gain_word(cfg.ki);
       KT_TOD_REG_STEP_TH_LO:     word = cfg.step_threshold[DW-1:0];
       KT_TOD_REG_STEP_TH_HI:     word = DW'(cfg.step_threshold[KT_TOD_STEP_TH_W-1:DW]);
-      KT_TOD_REG_LOCK_TH:        word = cfg.lock_threshold;
-      KT_TOD_REG_UNLOCK_TH:      word = cfg.unlock_threshold;
+      KT_TOD_REG_LOCK_TH:        word = cfg.lock_threshold[DW-1:0];
+      KT_TOD_REG_LOCK_TH_HI:     word = DW'(cfg.lock_threshold[KT_TOD_THRESH_W-1:DW]);
+      KT_TOD_REG_UNLOCK_TH:      word = cfg.unlock_threshold[DW-1:0];
+      KT_TOD_REG_UNLOCK_TH_HI:   word = DW'(cfg.unlock_threshold[KT_TOD_THRESH_W-1:DW]);
       KT_TOD_REG_LOCK_COUNT:     word = DW'(cfg.lock_count);
       KT_TOD_REG_PPS_FILTER:     word = DW'(cfg.pps_filter);
-      KT_TOD_REG_PPS_COMP:       word = cfg.pps_comp;
+      KT_TOD_REG_PPS_COMP:       word = cfg.pps_comp[DW-1:0];
+      KT_TOD_REG_PPS_COMP_HI:    word = DW'(cfg.pps_comp[KT_TOD_COMP_W-1:DW]);
       KT_TOD_REG_PPS_WINDOW:     word = DW'(cfg.pps_window);
       KT_TOD_REG_PPS_HOLDOFF:    word = cfg.pps_holdoff;
       KT_TOD_REG_PPS_TIMEOUT:    word = cfg.pps_timeout;
@@ -188,11 +191,20 @@ module kt_tod_regs
       KT_TOD_REG_STEP_TH_HI: begin
         next.step_threshold[KT_TOD_STEP_TH_W-1:DW] = merged[KT_TOD_STEP_TH_W-DW-1:0];
       end
-      KT_TOD_REG_LOCK_TH:        next.lock_threshold = merged;
-      KT_TOD_REG_UNLOCK_TH:      next.unlock_threshold = merged;
+      KT_TOD_REG_LOCK_TH:        next.lock_threshold[DW-1:0] = merged;
+      KT_TOD_REG_LOCK_TH_HI: begin
+        next.lock_threshold[KT_TOD_THRESH_W-1:DW] = merged[KT_TOD_THRESH_W-DW-1:0];
+      end
+      KT_TOD_REG_UNLOCK_TH:      next.unlock_threshold[DW-1:0] = merged;
+      KT_TOD_REG_UNLOCK_TH_HI: begin
+        next.unlock_threshold[KT_TOD_THRESH_W-1:DW] = merged[KT_TOD_THRESH_W-DW-1:0];
+      end
       KT_TOD_REG_LOCK_COUNT:     next.lock_count = merged[KT_TOD_LOCK_CNT_W-1:0];
       KT_TOD_REG_PPS_FILTER:     next.pps_filter = merged[KT_TOD_FILTER_W-1:0];
-      KT_TOD_REG_PPS_COMP:       next.pps_comp = merged;
+      KT_TOD_REG_PPS_COMP:       next.pps_comp[DW-1:0] = merged;
+      KT_TOD_REG_PPS_COMP_HI: begin
+        next.pps_comp[KT_TOD_COMP_W-1:DW] = merged[KT_TOD_COMP_W-DW-1:0];
+      end
       KT_TOD_REG_PPS_WINDOW:     next.pps_window = merged[KT_TOD_WINDOW_W-1:0];
       KT_TOD_REG_PPS_HOLDOFF:    next.pps_holdoff = merged;
       KT_TOD_REG_PPS_TIMEOUT:    next.pps_timeout = merged;

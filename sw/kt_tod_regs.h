@@ -106,13 +106,19 @@
 #define KT_TOD_STEP_THRESHOLD_LO_MASK      0xFFFFFFFFu
 #define KT_TOD_STEP_THRESHOLD_HI_MASK      0x00007FFFu
 
+/* Lock and unlock thresholds are unsigned 47 bits, bits 46:32 in the _HI
+ * registers */
 #define KT_TOD_LOCK_THRESHOLD_OFFSET       0x034u
+#define KT_TOD_LOCK_THRESHOLD_HI_OFFSET    0x0B0u
 #define KT_TOD_LOCK_THRESHOLD_RESET        0x00000000u
 #define KT_TOD_LOCK_THRESHOLD_MASK         0xFFFFFFFFu
+#define KT_TOD_LOCK_THRESHOLD_HI_MASK      0x00007FFFu
 
 #define KT_TOD_UNLOCK_THRESHOLD_OFFSET     0x038u
+#define KT_TOD_UNLOCK_THRESHOLD_HI_OFFSET  0x0B4u
 #define KT_TOD_UNLOCK_THRESHOLD_RESET      0x00000000u
 #define KT_TOD_UNLOCK_THRESHOLD_MASK       0xFFFFFFFFu
+#define KT_TOD_UNLOCK_THRESHOLD_HI_MASK    0x00007FFFu
 
 /* Samples below the lock threshold needed to lock, 0 acts as 1 */
 #define KT_TOD_LOCK_COUNT_OFFSET           0x03Cu
@@ -127,10 +133,13 @@
 #define KT_TOD_PPS_FILTER_RESET            0x00000004u
 #define KT_TOD_PPS_FILTER_MASK             0x000000FFu
 
-/* Capture compensation, signed, 2^-16 ns */
+/* Capture compensation, signed 46 bits in 2^-16 ns, bits 45:32 in
+ * PPS_COMP_HI with bit 13 the sign */
 #define KT_TOD_PPS_COMP_OFFSET             0x044u
+#define KT_TOD_PPS_COMP_HI_OFFSET          0x0B8u
 #define KT_TOD_PPS_COMP_RESET              0x00000000u
 #define KT_TOD_PPS_COMP_MASK               0xFFFFFFFFu
+#define KT_TOD_PPS_COMP_HI_MASK            0x00003FFFu
 
 /* Window while locked, ns */
 #define KT_TOD_PPS_WINDOW_OFFSET           0x048u
@@ -340,12 +349,15 @@
 /* ============================================================================
  * Configuration in use (read-only)
  * ========================================================================== */
-/* Each configuration register from CTRL to PPS_OUT_WIDTH reads as in use at
- * this base plus its offset. CTRL in use reads APPLY as 0. The words of a
- * 64-bit field are not captured together. */
+/* Each configuration register from CTRL to PPS_OUT_WIDTH, and each of the
+ * three high words at 0x0B0 to 0x0B8, reads as in use at this base plus its
+ * offset. CTRL in use reads APPLY as 0. The words of a wide field are not
+ * captured together. */
 #define KT_TOD_IN_USE_BASE                 0x200u
 #define KT_TOD_IN_USE_OFFSET(offset)       (KT_TOD_IN_USE_BASE + (offset))
 #define KT_TOD_IN_USE_FIRST                0x204u
 #define KT_TOD_IN_USE_LAST                 0x258u
+#define KT_TOD_IN_USE_HI_FIRST             0x2B0u
+#define KT_TOD_IN_USE_HI_LAST              0x2B8u
 
 #endif /* KT_TOD_REGS_H */

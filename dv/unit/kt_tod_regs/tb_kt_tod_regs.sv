@@ -41,6 +41,9 @@ module tb_kt_tod_regs;
   localparam logic [11:0] A_COUNTER_CLEAR  = 12'h08C;
   localparam logic [11:0] A_COUNTERS       = 12'h090;
   localparam logic [11:0] A_CMD_DROPPED    = 12'h0A8;
+  localparam logic [11:0] A_LOCK_TH_HI     = 12'h0B0;
+  localparam logic [11:0] A_UNLOCK_TH_HI   = 12'h0B4;
+  localparam logic [11:0] A_PPS_COMP_HI    = 12'h0B8;
   localparam logic [11:0] A_CMD_ERRORS     = 12'h0AC;
   localparam logic [11:0] A_TOD_FRAC       = 12'h0C0;
   localparam logic [11:0] A_TOD_NS         = 12'h0C4;
@@ -86,7 +89,7 @@ module tb_kt_tod_regs;
     logic [31:0] reset;
   } cfg_reg_t;
 
-  localparam int NUM_CFG = 22;
+  localparam int NUM_CFG = 25;
 
   localparam cfg_reg_t CFG_REGS[NUM_CFG] = '{
       '{A_CTRL, 32'h0000_1331, 32'h0},
@@ -110,7 +113,10 @@ module tb_kt_tod_regs;
       '{A_PPS_HOLDOFF, 32'hFFFF_FFFF, 32'd500_000_000},
       '{A_PPS_TIMEOUT, 32'hFFFF_FFFF, 32'd1_500_000_000},
       '{A_PPS_OUT_LEAD, 32'h3FFF_FFFF, 32'h0},
-      '{A_PPS_OUT_WIDTH, 32'h3FFF_FFFF, 32'd100_000_000}
+      '{A_PPS_OUT_WIDTH, 32'h3FFF_FFFF, 32'd100_000_000},
+      '{A_LOCK_TH_HI, 32'h0000_7FFF, 32'h0},
+      '{A_UNLOCK_TH_HI, 32'h0000_7FFF, 32'h0},
+      '{A_PPS_COMP_HI, 32'h0000_3FFF, 32'h0}
   };
 
   // ==========================================================================
@@ -275,11 +281,14 @@ kt_tod_regs u_dut (
       A_KI: return 32'(c.ki.mantissa) | 32'($unsigned(c.ki.shift)) << 16;
       A_STEP_TH_LO: return c.step_threshold[31:0];
       A_STEP_TH_HI: return 32'(c.step_threshold[46:32]);
-      A_LOCK_TH: return c.lock_threshold;
-      A_UNLOCK_TH: return c.unlock_threshold;
+      A_LOCK_TH: return c.lock_threshold[31:0];
+      A_LOCK_TH_HI: return 32'(c.lock_threshold[46:32]);
+      A_UNLOCK_TH: return c.unlock_threshold[31:0];
+      A_UNLOCK_TH_HI: return 32'(c.unlock_threshold[46:32]);
       A_LOCK_COUNT: return 32'(c.lock_count);
       A_PPS_FILTER: return 32'(c.pps_filter);
-      A_PPS_COMP: return c.pps_comp;
+      A_PPS_COMP: return c.pps_comp[31:0];
+      A_PPS_COMP_HI: return 32'($unsigned(c.pps_comp[45:32]));
       A_PPS_WINDOW: return 32'(c.pps_window);
       A_PPS_HOLDOFF: return c.pps_holdoff;
       A_PPS_TIMEOUT: return c.pps_timeout;
@@ -457,11 +466,13 @@ kt_tod_regs u_dut (
     `CHECK_EQ("ctl.ki.shift", ctl.cfg.ki.shift, m_cfg[A_KI][21:16]);
     `CHECK_EQ("ctl.step_threshold", ctl.cfg.step_threshold, {
               m_cfg[A_STEP_TH_HI][14:0], m_cfg[A_STEP_TH_LO]});
-    `CHECK_EQ("ctl.lock_threshold", ctl.cfg.lock_threshold, m_cfg[A_LOCK_TH]);
-    `CHECK_EQ("ctl.unlock_threshold", ctl.cfg.unlock_threshold, m_cfg[A_UNLOCK_TH]);
+    `CHECK_EQ("ctl.lock_threshold", ctl.cfg.lock_threshold, {
+              m_cfg[A_LOCK_TH_HI][14:0], m_cfg[A_LOCK_TH]});
+    `CHECK_EQ("ctl.unlock_threshold", ctl.cfg.unlock_threshold, {
+              m_cfg[A_UNLOCK_TH_HI][14:0], m_cfg[A_UNLOCK_TH]});
     `CHECK_EQ("ctl.lock_count", ctl.cfg.lock_count, m_cfg[A_LOCK_COUNT][7:0]);
     `CHECK_EQ("ctl.pps_filter", ctl.cfg.pps_filter, m_cfg[A_PPS_FILTER][7:0]);
-    `CHECK_EQ("ctl.pps_comp", ctl.cfg.pps_comp, m_cfg[A_PPS_COMP]);
+    `CHECK_EQ("ctl.pps_comp", ctl.cfg.pps_comp, {m_cfg[A_PPS_COMP_HI][13:0], m_cfg[A_PPS_COMP]});
     `CHECK_EQ("ctl.pps_window", ctl.cfg.pps_window, m_cfg[A_PPS_WINDOW][29:0]);
     `CHECK_EQ("ctl.pps_holdoff", ctl.cfg.pps_holdoff, m_cfg[A_PPS_HOLDOFF]);
     `CHECK_EQ("ctl.pps_timeout", ctl.cfg.pps_timeout, m_cfg[A_PPS_TIMEOUT]);
@@ -813,6 +824,7 @@ kt_tod_regs u_dut (
     logic [31:0] data;
     for (logic [11:0] a = 12'h000; a < 12'h110; a += 12'h004) apb_read(a, data);
     for (logic [11:0] a = 12'h200; a < 12'h260; a += 12'h004) apb_read(a, data);
+    for (logic [11:0] a = 12'h2AC; a < 12'h2C0; a += 12'h004) apb_read(a, data);
   endtask
 
   task automatic test_reset_values();
