@@ -25,7 +25,8 @@ HEADER = ("# Deliberate test bugs for mutation testing, drawn by draw.py. Each r
 
 # Each block has its own table, file list, top level and unit tests. A test
 # is a unit testbench folder or NAME-SEED of a top-level test list, with the
-# prefix "pts:" for the PCS timestamp unit.
+# prefix "pts:" for the PCS timestamp unit and "tod:" for the time-of-day
+# counter.
 BLOCKS = {
     "tc": {
         "seed": "kamet-tc mutants",
@@ -65,6 +66,26 @@ BLOCKS = {
             "kt_pts_channel.sv":       ("channel",     "pts:resets-41"),
             "kt_pts_regs.sv":          ("regs",        "pts:registers-51"),
             "kt_pts_top.sv":           ("top",         "pts:resets-41"),
+        },
+    },
+    # The crossing wrappers are shared with the PCS timestamp unit, whose
+    # table already draws from them.
+    "tod": {
+        "seed": "kamet-tod mutants",
+        "table": "tod_mutants.csv",
+        "file_list": "kt_tod.f",
+        "top": "kt_tod_top",
+        "skipped": {"kt_tod_pkg.sv", "kt_cdc_sync.sv", "kt_cdc_reset_sync.sv",
+                    "kt_cdc_mirror.sv"},
+        "units": {
+            "kt_tod_accum.sv":    ("counter", "dv/unit/kt_tod_counter"),
+            "kt_tod_counter.sv":  ("counter", "dv/unit/kt_tod_counter"),
+            "kt_tod_servo.sv":    ("servo",   "dv/unit/kt_tod_servo"),
+            "kt_tod_pps_in.sv":   ("pps_in",  "dv/unit/kt_tod_pps_in"),
+            "kt_tod_pps_out.sv":  ("pps_out", "tod:pps_out-1"),
+            "kt_tod_regs_cmd.sv": ("regs",    "dv/unit/kt_tod_regs"),
+            "kt_tod_regs.sv":     ("regs",    "dv/unit/kt_tod_regs"),
+            "kt_tod_top.sv":      ("top",     "tod:counter-1"),
         },
     },
 }

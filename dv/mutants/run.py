@@ -30,7 +30,8 @@ def read_table(path):
 
 
 # Top-level testbenches by test prefix
-TESTBENCHES = {"": ("dv/tb/tb.f", "tb_top"), "pts": ("dv/pts/tb/tb.f", "tb_pts_top")}
+TESTBENCHES = {"": ("dv/tb/tb.f", "tb_top"), "pts": ("dv/pts/tb/tb.f", "tb_pts_top"),
+               "tod": ("dv/tod/tb/tb.f", "tb_tod_top")}
 
 
 def test_command(template, test, seed, out_dir):
