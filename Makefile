@@ -545,9 +545,11 @@ formal:
 # reported as a build error and never counted as killed.
 MUTANT_TABLE     := dv/mutants/mutants.csv
 PTS_MUTANT_TABLE := dv/mutants/pts_mutants.csv
+TOD_MUTANT_TABLE := dv/mutants/tod_mutants.csv
 MUTANT_JOBS      ?= 4
 MUTANT_IDS       ?=
 PTS_MUTANT_IDS   ?=
+TOD_MUTANT_IDS   ?=
 
 # $(call mutant_run,TABLE,OUT_NAME)
 mutant_run    = MUTANT_ELAB='$(call sim_elab,@LIST@,@TOP@)'                      \
@@ -560,6 +562,7 @@ mutants:
 	@status=0;                                                                \
 	$(call mutant_run,$(MUTANT_TABLE),mutants) $(MUTANT_IDS) || status=1;     \
 	$(call mutant_run,$(PTS_MUTANT_TABLE),mutants-pts) $(PTS_MUTANT_IDS) || status=1; \
+	$(call mutant_run,$(TOD_MUTANT_TABLE),mutants-tod) $(TOD_MUTANT_IDS) || status=1; \
 	exit $$status
 
 # Every row applies and every named test passes without a mutant
@@ -567,6 +570,7 @@ mutants-check:
 	@status=0;                                                                \
 	$(call mutant_run,$(MUTANT_TABLE),mutants) --check || status=1;           \
 	$(call mutant_run,$(PTS_MUTANT_TABLE),mutants-pts) --check || status=1;   \
+	$(call mutant_run,$(TOD_MUTANT_TABLE),mutants-tod) --check || status=1;   \
 	exit $$status
 # ============================================================================
 # Coverage
