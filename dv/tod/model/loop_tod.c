@@ -595,6 +595,7 @@ int main(int argc, char **argv)
   rtl.target_phase = 2.0 * 1000000;
 
   printf("tod_loop: seed %llu\n", (unsigned long long)seed);
+  /* one traced run at 390.625 MHz, LOOP_TRACE giving the offset in ppt */
   if (getenv("LOOP_TRACE")) {
     run(&chip, atoll(getenv("LOOP_TRACE")), -SEC16 / 2, 12345, 60, 0, 1);
     return 0;
