@@ -33,6 +33,7 @@ class tb_tod_apb_env;
   int unsigned     drop_min;             // drops since the last clear, at least and at most
   int unsigned     drop_max;
   int unsigned     drops_total_min;
+  int unsigned     drops_total_max;
   bit              last_dropped_sure;    // the last accepted command was dropped
   bit              last_kept_sure;       // it was not
   bit              outstanding;          // accepted, not yet known to be done
@@ -493,6 +494,7 @@ class tb_tod_apb_env;
       return;
     end
     drop_max++;
+    drops_total_max++;
     if (!td.any_done) begin
       drop_min++;
       drops_total_min++;

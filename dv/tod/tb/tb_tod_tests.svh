@@ -171,7 +171,7 @@ class tb_tod_tests;
              test_name, resolved_by_load);
     $display("%s: commands: %0d written, %0d accepted, %0d refused (%0d predicted refused, %0d predicted accepted), drops %0d to %0d",
              test_name, apb.cmd_writes, apb.cmd_accepted, apb.cmd_refused_total,
-             apb.cmd_refused_sure, apb.cmd_accepted_sure, apb.drops_total_min, apb.drop_max);
+             apb.cmd_refused_sure, apb.cmd_accepted_sure, apb.drops_total_min, apb.drops_total_max);
   endfunction
 
   // ==========================================================================

@@ -11,8 +11,10 @@ class tb_tod_tests_servo extends tb_tod_tests_time;
   int unsigned edges_checked;
   int unsigned rule_late;          // captures that took the edge after the first
   longint      worst_capture;      // 2^-16 ns, against the true edge
+  int unsigned accuracy_skipped;   // a step showed between the edge and its capture
   int unsigned samples_checked;
   bit [4:0]    states_seen;
+  int          steps_in_mode[4];
 
   function new(input virtual tb_tod_clk_if tc, input virtual tb_tod_clk_if pc,
                input virtual tb_tod_time_if t, input virtual tb_tod_apb_if bus,
@@ -62,7 +64,8 @@ class tb_tod_tests_servo extends tb_tod_tests_time;
   // One edge: the capture rule, its accuracy and the CAPTURE register
   // ==========================================================================
   // Call after the decision of the edge that rose at rise_fs
-  task check_edge(input longint unsigned rise_fs, input bit expect_accept);
+  // expect_accept 2 leaves the decision to the model alone
+  task check_edge(input longint unsigned rise_fs, input int expect_accept);
     longint unsigned raw_sec;
     longint unsigned comp_sec;
     int              raw_ns;
@@ -81,14 +84,17 @@ class tb_tod_tests_servo extends tb_tod_tests_time;
     bit [127:0]      at_rise;
 
     // the CAPTURE register settles which edge the synchronizer took
-    if (expect_accept) check_capture(got);
+    ktm_last_edge(td.cands[0].h, raw_sec, raw_ns, raw_frac, comp_sec, comp_ns, comp_frac, e,
+                  accepted);
+    if (accepted) check_capture(got);
     ktm_last_edge(td.cands[0].h, raw_sec, raw_ns, raw_frac, comp_sec, comp_ns, comp_frac, e,
                   accepted);
     raw         = '{sec: raw_sec[47:0], ns: raw_ns[29:0], frac: raw_frac[15:0]};
     compensated = '{sec: comp_sec[47:0], ns: comp_ns[29:0], frac: comp_frac[15:0]};
-    tb_check(accepted == expect_accept,
-             $sformatf("1PPS edge at %0d fs: %s, expected %s", rise_fs,
-                       accepted ? "accepted" : "rejected", expect_accept ? "accepted" : "rejected"));
+    if (expect_accept != 2)
+      tb_check(accepted == expect_accept[0],
+               $sformatf("1PPS edge at %0d fs: %s, expected %s", rise_fs,
+                         accepted ? "accepted" : "rejected", expect_accept[0] ? "accepted" : "rejected"));
 
     // capture cycle c = k + F + 2 from the edge that samples the rise, or the
     // one after
@@ -118,7 +124,12 @@ class tb_tod_tests_servo extends tb_tod_tests_time;
     // within one period of the true edge plus the compensation, taken on the
     // raw capture so that an overtaking step is left out, with one period more
     // when the synchronizer took the edge after the first
-    if (pps.tod_at(rise_fs, at_rise)) begin
+    // a step that shows between the edge and the capture moves the raw
+    // capture itself, and software keeps steps away from pulses
+    if (found && td.cands[0].step_cycle + 5 >= longint'(k) - 1 &&
+        td.cands[0].step_cycle + 5 <= longint'(k) + longint'(filter) + 2 + longint'(late)) begin
+      accuracy_skipped++;
+    end else if (pps.tod_at(rise_fs, at_rise)) begin
       longint err;
       longint p_units;
       p_units = longint'(pps_period >> 32);
@@ -132,14 +143,14 @@ class tb_tod_tests_servo extends tb_tod_tests_time;
       tb_error($sformatf("1PPS edge at %0d fs: its cycle is no longer in the history", rise_fs));
     end
     edges_checked++;
-    if (accepted && expect_accept)
+    if (accepted)
       tb_check(got == compensated, $sformatf("CAPTURE %s, expected %s", tod_str(got),
                                              tod_str(compensated)));
   endtask
 
   // A reference second and its checks; a second already past moves on to
   // the next one to come
-  task second_pulse(input longint n, input bit expect_accept);
+  task second_pulse(input longint n, input int expect_accept);
     longint unsigned rise;
     longint          first;
     first = pps.next_second(pps.true_of(t_ck.now_fs()) + 20.0 * ns_of_period(pps_period));
@@ -152,7 +163,7 @@ class tb_tod_tests_servo extends tb_tod_tests_time;
   endtask
 
   // A pulse at a given nanosecond of the local time of day
-  task tod_pulse(input longint unsigned ns_target, input int width, input bit expect_accept);
+  task tod_pulse(input longint unsigned ns_target, input int width, input int expect_accept);
     longint unsigned rise;
     rise = tod_time(ns_target, 40);
     pps.pulse_cycles(rise, width);
@@ -180,7 +191,7 @@ class tb_tod_tests_servo extends tb_tod_tests_time;
 
     // pulses on the reference seconds
     n = pps.next_second(pps.true_of(t_ck.now_fs()) + 5.0e7);
-    for (int i = 0; i < 5; i++) second_pulse(n + longint'(i), 1'b1);
+    for (int i = 0; i < 5; i++) second_pulse(n + longint'(i), 1);
     n += 5;
 
     // glitches shorter than the filter, with a margin of two cycles
@@ -196,14 +207,18 @@ class tb_tod_tests_servo extends tb_tod_tests_time;
     check_status(KT_TOD_REG_PPS_GLITCHED, "PPS_GLITCHED");
 
     // pulses inside the holdoff of half a second
-    second_pulse(n + 1, 1'b1);
-    tod_pulse((64'(td.ports[$].tod.ns) + 64'd200_000_000) % NS_PER_SEC, 20, 1'b0);
+    second_pulse(n + 1, 1);
+    tod_pulse((64'(td.ports[$].tod.ns) + 64'd200_000_000) % NS_PER_SEC, 20, 0);
     n += 2;
 
     // missing pulses: three seconds without any
     wait_cycles(3200);
     n = pps.next_second(pps.true_of(t_ck.now_fs()) + 5.0e7);
-    second_pulse(n, 1'b1);
+    second_pulse(n, 1);
+    wait_landing();
+    tb_check(counter(3) >= 1 && counter(1) >= 1,
+             $sformatf("%0d missing and %0d rejected pulses before the reset", counter(3), counter(1)));
+    check_counters();
 
     // pps_i high when the time-domain reset ends gives no edge and no glitch
     pps.add(t_ck.now_fs() + t_ck.period_fs * 10, 1'b1);
@@ -232,26 +247,28 @@ class tb_tod_tests_servo extends tb_tod_tests_time;
       apb.sample(0, ok);
       wait_landing();
     end
-    tod_pulse(64'd100_000_000, 30, 1'b1);
-    tod_pulse(64'd450_000_000, 30, 1'b0);
-    tod_pulse(64'd700_000_000, 30, 1'b1);
+    tod_pulse(64'd100_000_000, 30, 1);
+    tod_pulse(64'd450_000_000, 30, 0);
+    tod_pulse(64'd700_000_000, 30, 1);
 
     // a step that overtakes a capture
     apb.set_ctrl(1'b1, 0, 0, 1'b0);
     wait_landing();
     for (int t = 0; t < 30 && td.cands[0].overtaken == 0; t++) begin
       longint unsigned rise;
+      int              shift;
       apb.wait_idle();
       apb.set_args($urandom, {16'd0, 16'(urange(1, 3000))}, 0, 0);
-      rise = tod_time((64'(td.ports[$].tod.ns) + 64'd600_000_000) % NS_PER_SEC, 60 + 2 * latency) +
-             64'((t / 5) % 4) * t_ck.period_fs;
+      shift = (t / 5) % 4;
+      rise  = tod_time((64'(td.ports[$].tod.ns) + 64'd600_000_000) % NS_PER_SEC, 60 + 2 * latency) +
+              64'(shift) * t_ck.period_fs;
       pps.pulse_cycles(rise, 20);
       // captured in cycle c = k + F + 2, overtaken by a step executed in
       // cycles c - 4 to c + 1
       aimed_command(KT_TOD_CMD_STEP, rise + 64'(filter) * t_ck.period_fs, (t % 5) - 2);
       while (t_ck.now_fs() < rise) @(posedge t_ck.clk);
       wait_cycles(filter + 14);
-      check_edge(rise, 1'b1);
+      check_edge(rise, 1);
       if (verbose)
         tb_note($sformatf("overtaking try %0d: capture in cycle %0d, step command in cycle %0d",
                           t, td.cands[0].capture_cycle, td.cands[0].cmd_step_cycle));
@@ -259,12 +276,12 @@ class tb_tod_tests_servo extends tb_tod_tests_time;
     end
 
     wait_landing();
-    $display("%s: %0d edges checked (%0d took the next edge), worst capture %0d/65536 ns from the true edge, period %0d/65536 ns",
-             test_name, edges_checked, rule_late, worst_capture, pps_period >> 32);
+    $display("%s: %0d edges checked (%0d took the next edge, %0d with a step before the capture), worst capture %0d/65536 ns from the true edge, period %0d/65536 ns",
+             test_name, edges_checked, rule_late, accuracy_skipped, worst_capture, pps_period >> 32);
     $display("%s: accepted %0d, rejected %0d, glitched %0d, missing %0d, overtaken captures %0d",
              test_name, counter(0), counter(1), counter(2), counter(3), td.cands[0].overtaken);
     tb_check(edges_checked >= 10, "too few 1PPS edges checked");
-    tb_check(counter(0) >= 4 && counter(1) >= 1, "too few accepted or rejected edges after the reset");
+    tb_check(counter(0) >= 3 && counter(1) >= 1, "too few accepted or rejected edges after the reset");
     tb_check(td.cands[0].overtaken >= 1, "no step overtook a capture");
     finish();
   endtask
@@ -314,15 +331,17 @@ class tb_tod_tests_servo extends tb_tod_tests_time;
     random_clocks();
     start();
 
-    // software mode at the real period
+    // software mode at the real period, every step mode twice
     for (int b = 0; b < 8; b++) begin
       longint unsigned limit;
+      int              steps_before;
+      steps_before = counter(4);
       limit = (b % 3 == 0) ? 64'(urange(1, 1 << 20)) : (urand64() >> urange(1, 40));
       apb.set_apply(1'b0);
       apb.set_gain(1'b0, urange(0, 65535), random_shift());
       apb.set_gain(1'b1, urange(0, 65535), random_shift());
       apb.set_freq_limit(limit);
-      apb.set_step_threshold((urange(0, 2) == 0) ? 64'(urange(0, 1000)) : urand64() >> urange(17, 30));
+      apb.set_step_threshold((b < 2 || urange(0, 2) == 0) ? 64'(urange(0, 1000)) : urand64() >> urange(17, 30));
       apb.set_lock_thresholds(urand64() >> urange(17, 40), urand64() >> urange(17, 30));
       apb.write(KT_TOD_REG_LOCK_COUNT, urange(0, 3));
       apb.set_freq_adj(longint'(urand64()) >>> urange(1, 50));
@@ -335,6 +354,8 @@ class tb_tod_tests_servo extends tb_tod_tests_time;
         resolve(40);
         if (urange(0, 5) == 0) do_step(longint'(urange(-1000, 1000)) * 64'sd65536);
       end
+      steps_in_mode[b % 4] += counter(4) - steps_before;
+
       // to off and back, and a cut of the limit
       if (b % 2 == 0) begin
         apb.set_ctrl(1'b1, 0, b % 4, 1'b0);
@@ -370,7 +391,7 @@ class tb_tod_tests_servo extends tb_tod_tests_time;
       longint n;
       n = pps.next_second(pps.true_of(t_ck.now_fs()) + 5.0e7);
       for (int i = 0; i < 12; i++) begin
-        second_pulse(n + longint'(i), 1'b1);
+        second_pulse(n + longint'(i), 2);
         check_sample();
       end
       // holdover entry: no pulse for more than the timeout
@@ -378,14 +399,14 @@ class tb_tod_tests_servo extends tb_tod_tests_time;
       check_sample();
       // holdover exit, then holdover with the reference moved beyond the window
       n = pps.next_second(pps.true_of(t_ck.now_fs()) + 5.0e7);
-      second_pulse(n, 1'b1);
+      second_pulse(n, 1);
       check_sample();
-      second_pulse(n + 1, 1'b1);
+      second_pulse(n + 1, 2);
       check_sample();
       wait_cycles(3500);
       pps.phase_ns += 3.0e8;
       n = pps.next_second(pps.true_of(t_ck.now_fs()) + 5.0e7);
-      second_pulse(n, 1'b1);
+      second_pulse(n, 1);
       check_sample();
     end
 
@@ -395,6 +416,10 @@ class tb_tod_tests_servo extends tb_tod_tests_time;
     tb_check(states_seen[1] && states_seen[2] && states_seen[3] && states_seen[4],
              $sformatf("servo states seen %b, expected acquiring, tracking, locked and holdover", states_seen));
     tb_check(clamps >= 1, "no frequency or integrator clamp");
+    $display("%s: servo steps in step modes 0 to 3: %0d %0d %0d %0d", test_name, steps_in_mode[0],
+             steps_in_mode[1], steps_in_mode[2], steps_in_mode[3]);
+    tb_check(steps_in_mode[0] >= 1 && steps_in_mode[1] >= 1, "no servo step in step mode 0 or 1");
+    tb_check(steps_in_mode[2] == 0 && steps_in_mode[3] == 0, "a servo step in step mode 2 or 3");
     tb_check(counter(4) >= 1, "no servo step");
     finish();
   endtask

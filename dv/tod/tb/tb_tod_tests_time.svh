@@ -144,6 +144,7 @@ class tb_tod_tests_time extends tb_tod_tests;
     wait_landing();
     for (int t = 0; t < tries; t++) begin
       longint unsigned rise;
+      int              shift;
       if ((with_load ? td.cands[0].meet_load : td.cands[0].meet_step) != 0) break;
       apb.wait_idle();
       if (with_load) apb.set_args($urandom & 32'hFFFF, 32'(urange(0, 999_999_999)), $urandom, 0);
@@ -151,7 +152,8 @@ class tb_tod_tests_time extends tb_tod_tests;
       wait_cycles(20);
       // the mirror lands copies on its own round trip, so the edge moves
       // against it by a cycle every few tries
-      rise = t_ck.edge_fs + 64'(40 + latency + (t / 5) % 4) * t_ck.period_fs + t_ck.period_fs / 3;
+      shift = 40 + latency + (t / 5) % 4;
+      rise  = t_ck.edge_fs + 64'(shift) * t_ck.period_fs + t_ck.period_fs / 3;
       pps.pulse_cycles(rise, 6);
       // the servo step is due 14 cycles after the edge k that samples the
       // rise, which is one period after the edge before the rise
