@@ -593,11 +593,19 @@ PTS_COV_RUNS    := $(PTS_TESTS:%=cov-pts-test-%) $(PTS_UNITS:%=cov-unit-%)
 PTS_COV_BIN     := $(COV_DIR)/pts/tb
 PTS_COV_WAIVERS := dv/pts/coverage_waivers.txt
 
+# The time-of-day counter likewise, from its top-level tests and its units
+TOD_COV_RUNS    := $(TOD_TESTS:%=cov-tod-test-%) $(TOD_UNITS:%=cov-unit-%)
+TOD_COV_BIN     := $(COV_DIR)/tod/tb
+TOD_COV_WAIVERS := dv/tod/coverage_waivers.txt
+
 # These testbenches force registers to plant residue and counter faults, which
 # Verilator reports as a second driver.
 COV_UNIT_FLAGS_kt_apb_regs   := -Wno-MULTIDRIVEN
 COV_UNIT_FLAGS_kt_corr_adder := -Wno-MULTIDRIVEN
 COV_UNIT_FLAGS_kt_residence  := -Wno-MULTIDRIVEN
+
+# This testbench draws its clock's half period at run time
+COV_UNIT_FLAGS_kt_tod_cmd_path := -Wno-ZERODLY
 
 # $(call cov_build,FILE_LIST,TOP,DIR,EXTRA_FLAGS)
 cov_build     = verilator $(COV_FLAGS) $(4) -j 2 -F $(1) --top-module $(2) --Mdir $(3) -o tb \
@@ -607,9 +615,9 @@ cov_file      = +verilator+coverage+file+$(COV_DIR)/dat/$(1).dat
 .PHONY: coverage
 coverage:
 	@command -v verilator_coverage > /dev/null || { echo "coverage: verilator_coverage is missing"; exit 1; }
-	@rm -rf $(COV_DIR) $(OUT)/coverage $(addprefix $(STATUS)/,$(COV_RUNS) $(PTS_COV_RUNS))
-	@mkdir -p $(COV_DIR)/dat $(COV_DIR)/tc $(COV_DIR)/pts-report $(STATUS) $(LOGS)
-	@$(MAKE) --no-print-directory -k -j$(JOBS) $(addprefix $(STATUS)/,$(COV_RUNS) $(PTS_COV_RUNS)) || true
+	@rm -rf $(COV_DIR) $(OUT)/coverage $(addprefix $(STATUS)/,$(COV_RUNS) $(PTS_COV_RUNS) $(TOD_COV_RUNS))
+	@mkdir -p $(COV_DIR)/dat $(COV_DIR)/tc $(COV_DIR)/pts-report $(COV_DIR)/tod-report $(STATUS) $(LOGS)
+	@$(MAKE) --no-print-directory -k -j$(JOBS) $(addprefix $(STATUS)/,$(COV_RUNS) $(PTS_COV_RUNS) $(TOD_COV_RUNS)) || true
 	@status=0;                                                                               \
 	$(PYTHON) $(COV_SCRIPT) --status $(STATUS) --dat $(COV_DIR)/dat --out $(COV_DIR)/tc       \
 	  --waivers $(COV_WAIVERS) --known $(KNOWN_ISSUES) --files $(RTL_LIST) --min $(COV_MIN)   \
@@ -617,6 +625,9 @@ coverage:
 	$(PYTHON) $(COV_SCRIPT) --status $(STATUS) --dat $(COV_DIR)/dat --out $(COV_DIR)/pts-report \
 	  --waivers $(PTS_COV_WAIVERS) --known $(KNOWN_ISSUES) --files $(PTS_RTL_LIST) --min $(COV_MIN) \
 	  --step coverage-pts $(PTS_COV_RUNS) || status=1;                                       \
+	$(PYTHON) $(COV_SCRIPT) --status $(STATUS) --dat $(COV_DIR)/dat --out $(COV_DIR)/tod-report \
+	  --waivers $(TOD_COV_WAIVERS) --known $(KNOWN_ISSUES) --files $(TOD_RTL_LIST) --min $(COV_MIN) \
+	  --step coverage-tod $(TOD_COV_RUNS) || status=1;                                       \
 	exit $$status
 
 $(COV_BIN):
@@ -637,6 +648,14 @@ $(STATUS)/cov-pts-test-%: $(PTS_COV_BIN)
 	@mkdir -p $(OUT)/coverage-pts/$*
 	@$(call run_sim,cov-pts-test-$*,$(PTS_COV_BIN) +verilator+seed+$(call test_seed,$*) +verilator+rand+reset+2 \
 	  $(call test_args,$*,coverage-pts) $(call cov_file,cov-pts-test-$*))
+
+$(TOD_COV_BIN):
+	@$(call cov_build,$(TOD_TB_LIST),$(TOD_TB_TOP),$(COV_DIR)/tod)
+
+$(STATUS)/cov-tod-test-%: $(TOD_COV_BIN)
+	@mkdir -p $(OUT)/coverage-tod/$*
+	@$(call run_sim,cov-tod-test-$*,$(TOD_COV_BIN) +verilator+seed+$(call test_seed,$*) +verilator+rand+reset+2 \
+	  $(call test_args,$*,coverage-tod) $(call cov_file,cov-tod-test-$*))
 
 $(STATUS)/cov-test-%: $(COV_BIN)
 	@mkdir -p $(OUT)/coverage/$*
