@@ -1107,6 +1107,37 @@ kt_tod_regs u_dut (
     apb_write(A_STALL_TIMEOUT, 32'hFFFF);
   endtask
 
+  // Copies stop for more than 2^17 cycles at the largest timeout. The count
+  // of section 30.2 only grows, so STALLED stays high and STALL rises once.
+  task automatic test_long_stall();
+    logic [31:0] data;
+    apb_write(A_STALL_TIMEOUT, 32'hFFFF);
+    apb_write(A_INT_ENABLE, 32'(1 << INT_STALL));
+    land(next_copy(1'b1, m_seq));
+    idle(2);
+    apb_write(A_INT_STATUS, 32'hFFFF_FFFF);
+    idle(65_536);
+    apb_read(A_STATUS, data);
+    check(data[2], "STALLED after the largest timeout");
+    apb_read(A_INT_STATUS, data);
+    check(data[INT_STALL], "STALL event at the largest timeout");
+    apb_write(A_INT_STATUS, 32'(1 << INT_STALL));
+
+    for (int i = 0; i < 10; i++) begin
+      idle(8_192);
+      apb_read(A_STATUS, data);
+      check(data[2], $sformatf("STALLED held, step %0d", i));
+      apb_read(A_INT_STATUS, data);
+      check(!data[INT_STALL], $sformatf("no second STALL event, step %0d", i));
+    end
+
+    land(next_copy(1'b1, m_seq));
+    idle(2);
+    apb_read(A_STATUS, data);
+    check(!data[2], "a copy ends the stall");
+    apb_write(A_INT_ENABLE, 32'h0);
+  endtask
+
   // Random traffic with copies, resets of the time domain and event clears
   task automatic test_random();
     for (int n = 0; n < RANDOM_OPS; n++) begin
@@ -1184,6 +1215,7 @@ kt_tod_regs u_dut (
     test_commands();
     test_drops();
     test_events();
+    test_long_stall();
     register_reset();
     test_reset_values();
     test_random();
