@@ -12,7 +12,7 @@
 # hold the first copies after the resets and two or three commands.
 #
 # Neither free clocks nor an unbounded proof finished in time: abc pdr with
-# multiclock on ran 12 minutes without a result, abc pdr on this model 20
+# multiclock on ran 13 minutes without a result, abc pdr on this model 20
 # minutes, and abc bmc3 with multiclock on reached 44 steps in 2 minutes.
 # Other clock ratios are run in simulation by dv/unit/kt_tod_cmd_path, on
 # the same properties in formal/kt_tod_cmd_sva.sv.
