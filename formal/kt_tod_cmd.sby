@@ -7,9 +7,10 @@
 # Both clock domains run on the solver's clock, one edge of each in every
 # step, so the two clocks are equal here. Both resets, the command writes,
 # their codes and the servo's busy level are free in every step. No
-# metastability is modelled, so a synchronizer takes exactly two edges. A
-# command takes about 25 steps from its write to BUSY falling, so 80 steps
-# hold the first copies after the resets and two or three commands.
+# metastability is modelled, so a synchronizer takes exactly two edges. The
+# first command that comes back done is reached at step 49 (CoverDone), so
+# the 80 steps hold the first copies after the resets and at least one full
+# command with the resets around it.
 #
 # Neither free clocks nor an unbounded proof finished in time: abc pdr with
 # multiclock on ran 13 minutes without a result, abc pdr on this model 20
