@@ -290,3 +290,100 @@ unclear, the specification was made exact in the same change.
        reset.
      - ``make test``: ``resets``
      - passes
+
+5 Time-of-day counter findings
+==============================
+
+The plan of the time-of-day counter was reviewed against the requirements in
+one round before design work began. Each finding below was shown with a
+failing case, and the plan was changed for it. The test column names the make
+target and test that covers it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 8 30 16 10
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Test
+     - Status
+   * - TR-1
+     - Followers that carried the time into other clocks averaged a
+       synchronizer's sampling error. A follower 5 ppm from the master swept
+       its sampling phase through one period only every 512 us, so a loop
+       that locked in 20 us held a bias anywhere in ±1.28 ns.
+     - high
+     - The followers are removed. The block gives its time in its own clock
+       only, and the specification's limits (section 33) say that transfer
+       across clocks below a nanosecond needs a finer phase detector.
+     - none needed, the README's known limits state it
+     - closed
+   * - TR-2
+     - Steps, loads and slews reached the time bus, so a residence measured
+       across a servo step of -0.25 s read -0.249999 s, and a 1 % slew made
+       every residence 1 % short.
+     - high
+     - The time bus adds the programmed period alone. Steps, loads, slews and
+       the adjustment act on the time of day only, and a pair of both times
+       of one cycle is readable.
+     - ``make test``: ``tr2`` (a step, a load and a slew in mid-run, with
+       ``time_o`` checked in every cycle) and every test through the
+       per-cycle checker and the port assertion ``TimeAdvances``
+     - see section 6
+   * - TR-3
+     - A locked follower learned of a slew only through its phase error and
+       stepped backward in the middle of a slew meant to keep time monotonic.
+     - high
+     - Removed with the followers (TR-1), and the time bus never slews
+       (TR-2).
+     - as TR-2
+     - see section 6
+   * - TR-4
+     - A time-domain reset between a command write and its copy made the
+       first copy after the reset take the new number without executing, so
+       the status returned it and software read the command as done.
+     - high
+     - A command pending when ``IN_RESET`` is seen is reported dropped, with
+       an event and a count, and command writes are refused while the time
+       domain is in reset and until a status copy after the reset shows it
+       configured.
+     - ``make test``: ``commands`` (a time-domain reset with a command in
+       flight, command writes during and just after it), ``make formal``:
+       ``kt_tod_cmd``
+     - see section 6
+   * - TR-5
+     - After a register reset the first copy put the reset period of
+       2.56 ns in use on a 156.25 MHz reference programmed to 6.4 ns, so time
+       ran at 40 % of its rate, and the servo left holdover.
+     - high
+     - The time domain takes a configuration only from copies with the apply
+       bit set. A register reset clears the bit, and the configuration in use
+       is readable so software can restore the registers.
+     - ``make test``: ``commands`` (a register reset alone with a
+       non-nominal period and the servo in holdover)
+     - see section 6
+   * - TR-6
+     - 1PPS edges could arrive faster than the servo could take them while
+       it was unlocked.
+     - medium
+     - A holdoff after each accepted edge, of at least 32 cycles and of
+       ``PPS_HOLDOFF`` on the time bus.
+     - ``make test``: ``pps_in`` (pulses inside the holdoff)
+     - see section 6
+   * - TR-7
+     - A ``pps_i`` already high when a reset ended gave an edge at once.
+     - medium
+     - The detector arms on a low level first, and the synchronizer starts
+       high.
+     - ``make test``: ``pps_in`` (``pps_i`` high when the reset ends)
+     - see section 6
+   * - TR-8
+     - A window applied in holdover rejected every pulse of a reference that
+       had drifted during holdover, so the servo never left it.
+     - medium
+     - The window applies only while the servo is locked.
+     - ``make test``: ``servo_arith`` (holdover with the reference moved
+       beyond the window, and its exit)
+     - see section 6
