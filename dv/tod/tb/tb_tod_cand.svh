@@ -231,7 +231,7 @@ class tb_tod_cand;
     if (c.copy_valid != copy_valid || c.first_copy != first_copy ||
         c.executed != executed || c.clear_taken != clear_taken ||
         c.clear_count != clear_count || c.op != op || c.level != level ||
-        c.just_late != just_late || c.log.size() != log.size() || c.periods != periods)
+        c.just_late != just_late || c.periods != periods)
       return 1'b0;
     return same_outputs(c) && model_same(c.h, h);
   endfunction

@@ -86,6 +86,9 @@ class tb_tod_tests;
       tb_tod_t got;
       check_capture(got);
       for (int i = 0; i < NUM_CNT && td.cands.size() > 1; i++) prune_counter(i);
+      if (td.cands.size() > 1) prune_pair(KT_TOD_REG_SAMPLE_LO);
+      if (td.cands.size() > 1) prune_pair(KT_TOD_REG_INTEG_LO);
+      if (td.cands.size() > 1) prune_pair(KT_TOD_REG_ADJ_LO);
     end
     if (td.cands.size() > 1 && load_resolves) begin
       bit ok;
@@ -112,6 +115,7 @@ class tb_tod_tests;
     end
     tb_check(td.settled(), $sformatf("configuration still in flight after %0d cycles (%0d hypotheses)",
                                      n, td.cands.size()));
+    if (!td.settled() && verbose) td.dump();
     wait_cycles(bound_clk + 4);
     wait_pclk(bound_pclk + 16);
   endtask
@@ -303,6 +307,26 @@ class tb_tod_tests;
     apb.read(KT_TOD_REG_PPS_ACCEPTED + 12'(4 * index), rdata);
     foreach (td.cands[i])
       if (ktm_counter(td.cands[i].h, index) == int'(rdata)) kept.push_back(td.cands[i]);
+    if (kept.size() == 0 || kept.size() == td.cands.size()) return;
+    foreach (td.cands[i]) begin
+      bit k;
+      k = 1'b0;
+      foreach (kept[j]) if (kept[j] == td.cands[i]) k = 1'b1;
+      if (!k) td.cands[i].free();
+    end
+    td.cands = kept;
+  endtask
+
+  // Drops the hypotheses whose servo value the register pair does not show
+  task prune_pair(input bit [11:0] addr);
+    bit [31:0]  lo;
+    bit [31:0]  hi;
+    tb_tod_cand kept[$];
+    apb.read(addr, lo);
+    apb.read(addr + 12'h4, hi);
+    foreach (td.cands[i])
+      if (status_value(td.cands[i], addr, 1'b0) == lo && status_value(td.cands[i], addr, 1'b1) == hi)
+        kept.push_back(td.cands[i]);
     if (kept.size() == 0 || kept.size() == td.cands.size()) return;
     foreach (td.cands[i]) begin
       bit k;

@@ -15,18 +15,20 @@ class tb_tod_tests_system extends tb_tod_tests_servo;
   // Loop set-up and true phase error
   // ==========================================================================
   // Gains and thresholds of the loop at a period of about 1 ms, one sample
-  // per thousand cycles
+  // per thousand cycles, as the reference model's loop program chose them
   task loop_setup(input real ppm);
     load_resolves = 1'b0;
-    pps_setup(68'd1_000_000 << 48 | 68'(urand64() & 64'hFFFF_FFFF), 2, 4 * 64'sd65_536_000_000, 0, 1);
+    pps_setup(68'd1_000_000 << 48 | 68'(urand64() & 64'hFFFF_FFFF), 1, 64'sd196_608_000_000, 0, 1);
     apb.set_apply(1'b0);
-    apb.set_gain(1'b0, 46_000, 6);
-    apb.set_gain(1'b1, 13_800, 6);
-    apb.set_freq_limit(64'd1000 << 48);
-    apb.set_step_threshold(64'd10_000_000 << 16);
-    apb.set_lock_thresholds(64'h7FFF_FFFF_FFFF, 64'h7FFF_FFFF_FFFF);
-    apb.write(KT_TOD_REG_LOCK_COUNT, 4);
-    apb.write(KT_TOD_REG_PPS_WINDOW, 5_000_000);
+    apb.set_gain(1'b0, 46_976, 6);
+    apb.set_gain(1'b1, 53_687, 4);
+    apb.set_freq_limit(64'd140_737_488_355_328_000);
+    apb.set_step_threshold(64'd655_360_000_000);
+    apb.set_lock_thresholds(64'd131_072_000_000, 64'd262_144_000_000);
+    apb.write(KT_TOD_REG_LOCK_COUNT, 8);
+    apb.write(KT_TOD_REG_PPS_WINDOW, 20_000_000);
+    apb.write(KT_TOD_REG_PPS_HOLDOFF, 500_000_000);
+    apb.write(KT_TOD_REG_PPS_TIMEOUT, 1_100_000_000);
     apb.set_ctrl(1'b1, 1, 1, 1'b0);
     wait_landing();
     pps.anchor(t_ck.edge_fs, 0.0, ns_of_period(pps_period) * (1.0 + ppm * 1.0e-6));

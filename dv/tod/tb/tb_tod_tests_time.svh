@@ -185,7 +185,7 @@ class tb_tod_tests_time extends tb_tod_tests;
     // nominal period, then random ones
     for (int k = 0; k < 70; k++) begin
       p = current_period();
-      case ((k < 8) ? k : urange(0, 13))
+      case ((k < 8) ? k : urange(0, 15))
         0, 8, 9: change_period((k == 0) ? 68'd1_000_000 << 48 : random_period());
         1, 10: begin
           longint unsigned limit;
@@ -239,6 +239,7 @@ class tb_tod_tests_time extends tb_tod_tests;
     tb_check(c.n_events[7] >= 5 && c.n_events[8] >= 5 && c.n_events[9] >= 3 && c.n_events[10] >= 3,
              "too few steps, loads or slews executed");
     tb_check(period_changes >= 3 && adj_changes >= 2, "too few period or adjustment changes");
+    tb_check(apply_clear_holds >= 1, "no configuration change held back by APPLY");
     tb_check(td.second_carries >= 10, "too few second carries");
     tb_check(td.second_wraps >= 1, "no wrap of the seconds at 2^48");
     tb_check(c.meet_step >= 1, "no step command met a servo step");

@@ -319,7 +319,10 @@ class tb_tod_time_env;
       // a copy still in flight may be lost to a register reset, so a
       // later entry can be taken past it
       for (int j = cands[i].entry + 1; j <= hi; j++) begin
-        if (entries[j].edges_seen < entries[j].min_edges) continue;
+        if (entries[j].edges_seen < entries[j].min_edges) begin
+          if (entries[j].kind != ENTRY_COPY) break;
+          continue;
+        end
         c = cands[i].clone();
         c.take(j, entries[j]);
         grown.push_back(c);
@@ -400,19 +403,7 @@ class tb_tod_time_env;
     if (cands.size() == 1) dumped = 1'b0;
     if (verbose && cands.size() > 200 && !dumped) begin
       dumped = 1'b1;
-      foreach (cands[i]) begin
-        longint unsigned sec;
-        int              ns;
-        longint unsigned frac;
-        longint unsigned low;
-        int              high;
-        longint          adj;
-        longint          slew;
-        ktm_tod(cands[i].h, sec, ns, frac);
-        ktm_increment(cands[i].h, low, high, adj, slew);
-        tb_note($sformatf("hypothesis %0d: copy %0d executed %0d late %0d T %0d.%09d+%h inc %h%h adj %0d slew %0d",
-                          i, cands[i].entry, cands[i].executed, cands[i].late, sec, ns, frac, high, low, adj, slew));
-      end
+      dump();
     end
     if (cands.size() > MAX_CANDS) begin
       tb_error($sformatf("cycle %0d: %0d landing hypotheses, more than the testbench keeps (%0d)",
@@ -422,6 +413,32 @@ class tb_tod_time_env;
         c = cands.pop_back();
         c.free();
       end
+    end
+  endfunction
+
+  function void dump();
+    foreach (cands[i]) begin
+      longint unsigned sec;
+      int              ns;
+      longint unsigned frac;
+      longint unsigned low;
+      int              high;
+      longint          adj;
+      longint          slew;
+      int              st;
+      int              lc;
+      longint          integ;
+      longint          sadj;
+      longint          smp;
+      bit              busy;
+      ktm_tod(cands[i].h, sec, ns, frac);
+      ktm_increment(cands[i].h, low, high, adj, slew);
+      ktm_servo(cands[i].h, st, lc, integ, sadj, smp, busy);
+      tb_note($sformatf("hypothesis %0d: copy %0d executed %0d late %0d T %0d.%09d+%h adj %0d slew %0d state %0d lock %0d integ %0d sample %0d counters %0d %0d %0d %0d",
+                        i, cands[i].entry, cands[i].executed, cands[i].late, sec, ns, frac, adj,
+                        slew, st, lc, integ, smp, ktm_counter(cands[i].h, 0),
+                        ktm_counter(cands[i].h, 1), ktm_counter(cands[i].h, 2),
+                        ktm_counter(cands[i].h, 3)));
     end
   endfunction
 
