@@ -189,10 +189,20 @@ class tb_tod_tests_servo extends tb_tod_tests_time;
               (64'(filter) + 2) * 64'sd65_536_000_000 + longint'(urange(-3_000_000, 3_000_000)), 0, 0);
     pps.phase_ns = real'(urange(0, 999_999_999));
 
-    // pulses on the reference seconds
+    // pulses on the reference seconds, which raise the PPS_ACCEPTED event
+    apb.write(KT_TOD_REG_INT_STATUS, 32'h0000_03FF);
     n = pps.next_second(pps.true_of(t_ck.now_fs()) + 5.0e7);
     for (int i = 0; i < 5; i++) second_pulse(n + longint'(i), 1);
     n += 5;
+    begin
+      bit [31:0] v;
+      wait_landing();
+      apb.read(KT_TOD_REG_INT_STATUS, v);
+      tb_check(v[0] && !v[2], $sformatf("INT_STATUS %h after accepted edges, expected the PPS_ACCEPTED event alone of the 1PPS counters", v));
+      apb.write(KT_TOD_REG_INT_STATUS, 32'h0000_0001);
+      apb.read(KT_TOD_REG_INT_STATUS, v);
+      tb_check(!v[0], "the PPS_ACCEPTED event stayed set after a write of 1");
+    end
 
     // glitches shorter than the filter, with a margin of two cycles
     glitches = 0;

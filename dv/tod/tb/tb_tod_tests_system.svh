@@ -319,7 +319,11 @@ class tb_tod_tests_system extends tb_tod_tests_servo;
     apb.set_ctrl(1'b1, 0, 0, 1'b1);
     wait_landing();
 
-    // a stopped clk_i
+    // a stopped clk_i raises STALLED, its event and the interrupt
+    apb.write(KT_TOD_REG_INT_STATUS, 32'h0000_03FF);
+    apb.write(KT_TOD_REG_INT_ENABLE, 32'h0000_0200);
+    wait_pclk(4);
+    tb_check(apb.bus.irq === 1'b0, "irq_o high with no enabled event");
     t_ck.stop = 1'b1;
     wait (t_ck.stopped);
     wait_pclk(60);
@@ -327,6 +331,7 @@ class tb_tod_tests_system extends tb_tod_tests_servo;
     tb_check(v[KT_TOD_ST_STALLED], "STALLED low with clk_i stopped");
     apb.read(KT_TOD_REG_INT_STATUS, v);
     tb_check(v[KT_TOD_INT_STALLED], "no STALL event with clk_i stopped");
+    tb_check(apb.bus.irq === 1'b1, "irq_o low with the STALL event set and enabled");
     apb.read_check(KT_TOD_REG_PPS_OUT_WIDTH);
     t_ck.stop = 1'b0;
     wait_cycles(20);
@@ -334,6 +339,9 @@ class tb_tod_tests_system extends tb_tod_tests_servo;
     apb.read(KT_TOD_REG_STATUS, v);
     tb_check(!v[KT_TOD_ST_STALLED], "STALLED high with clk_i running");
     apb.write(KT_TOD_REG_INT_STATUS, 32'h0000_03FF);
+    wait_pclk(2);
+    tb_check(apb.bus.irq === 1'b0, "irq_o high after the STALL event was cleared");
+    apb.write(KT_TOD_REG_INT_ENABLE, 0);
 
     // random ratios and resets with the mirrors busy
     traffic_on = 1'b1;
