@@ -106,6 +106,23 @@ module tb_kt_tod_counter;
     .pps_o (pps)
   );
 
+  // Segmented accumulators against a plain sum, the properties of the proof
+  int unsigned accum_failures;
+
+  kt_tod_accum_sva u_accum_sva (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .period_i   (u_counter.u_accum.period_i),
+    .adj_i      (u_counter.u_accum.adj_i),
+    .slew_i     (u_counter.u_accum.slew_i),
+    .step_i     (u_counter.u_accum.step_i),
+    .load_i     (u_counter.u_accum.load_i),
+    .load_time_i(u_counter.u_accum.load_time_i),
+    .tod_i      (u_counter.u_accum.tod_o),
+    .time_i     (u_counter.u_accum.time_o),
+    .failures_o (accum_failures)
+  );
+
   `include "tb_unit.svh"
   `include "tb_random.svh"
 
@@ -883,6 +900,7 @@ module tb_kt_tod_counter;
     check(stat_resets > 10, "too few resets");
     check(stat_drops > 10, "too few copy losses");
     check(stat_clears > 10, "too few counter clears");
+    check(accum_failures == 0, $sformatf("%0d accumulator property failures", accum_failures));
     finish_test();
   end
 
