@@ -2,8 +2,8 @@
 // tb_tod_cand.svh : time domain under one landing history
 // ============================================================================
 // A candidate is the time domain as it would be if every configuration copy,
-// command, 1PPS level and servo result had landed in the cycles it chose. The
-// reference model holds its architectural state.
+// command and servo result had landed in the cycles it chose. The reference
+// model holds its architectural state.
 class tb_tod_cand;
   chandle     h;
 
@@ -23,12 +23,6 @@ class tb_tod_cand;
   // Period in use in the last cycles run, newest first
   bit [67:0]  periods[6];
   bit         cfg_dirty = 1'b1;
-
-  // 1PPS levels fed to the synchronizer, newest in bit 0
-  bit         level = 1'b1;
-  bit [127:0] fed = '1;
-  bit         just_late;
-  int         late;
 
   // Requests that met, as this history had them
   longint     sample_cycle = -100;
@@ -63,10 +57,6 @@ class tb_tod_cand;
     c.log         = log;
     c.periods     = periods;
     c.cfg_dirty   = cfg_dirty;
-    c.level       = level;
-    c.fed         = fed;
-    c.just_late   = just_late;
-    c.late        = late;
     c.sample_cycle  = sample_cycle;
     c.capture_cycle = capture_cycle;
     c.step_cycle    = step_cycle;
@@ -98,9 +88,6 @@ class tb_tod_cand;
     clear_count = '0;
     op          = '0;
     log.delete();
-    level       = 1'b1;
-    fed         = '1;
-    just_late   = 1'b0;
   endfunction
 
   // ==========================================================================
@@ -160,8 +147,6 @@ class tb_tod_cand;
     if (cfg_dirty) periods[0] = period();
     cfg_dirty = 1'b0;
     op    = '0;
-    level = lvl;
-    fed   = {fed[126:0], lvl};
 
     ev = ktm_events(h);
     m  = longint'(ktm_cycles(h)) - 1;
@@ -184,20 +169,6 @@ class tb_tod_cand;
     if ((ev & KTM_EV_CMD_LOAD) != 0 && slew_before != 0) load_in_slew++;
     if ((ev & KTM_EV_CMD_STEP) != 0 && pps_before) step_in_pulse++;
     if ((ev & KTM_EV_CMD_LOAD) != 0 && pps_before) load_in_pulse++;
-  endfunction
-
-  function int filter_width();
-    int f;
-    f = ktm_in_use_reg(h, 'h240) & 'hFF;
-    return (f == 0) ? 1 : f;
-  endfunction
-
-  // Cycles the fed level has been high
-  function int high_run();
-    int n;
-    n = 0;
-    while (n < 128 && fed[n]) n++;
-    return n;
   endfunction
 
   function void outputs(output tb_tod_t tod, output bit [63:0] time_value, output bit pps);
@@ -230,8 +201,7 @@ class tb_tod_cand;
   function bit same(input tb_tod_cand c);
     if (c.copy_valid != copy_valid || c.first_copy != first_copy ||
         c.executed != executed || c.clear_taken != clear_taken ||
-        c.clear_count != clear_count || c.op != op || c.level != level ||
-        c.just_late != just_late || c.periods != periods)
+        c.clear_count != clear_count || c.op != op || c.periods != periods)
       return 1'b0;
     return same_outputs(c) && model_same(c.h, h);
   endfunction

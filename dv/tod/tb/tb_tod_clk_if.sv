@@ -15,6 +15,7 @@ interface tb_tod_clk_if;
 
   // Kept by the generator
   longint unsigned edge_fs;
+  longint unsigned next_edge_fs;
   longint unsigned edges;
   bit              stopped;
 
@@ -29,26 +30,25 @@ interface tb_tod_clk_if;
   // and the testbench can place 1PPS edges between two clock edges.
   /* verilator lint_off ZERODLY */
   initial begin
-    longint unsigned next_fs;
     longint unsigned period;
     clk = 1'b0;
     wait (go);
-    next_fs = now_fs() + start_fs;
+    next_edge_fs = now_fs() + start_fs;
     #(real'(start_fs) * 1.0e-6);
     forever begin
-      period  = period_fs;
-      edge_fs = next_fs;
+      period       = period_fs;
+      edge_fs      = next_edge_fs;
+      next_edge_fs = edge_fs + period;
       edges++;
       clk = 1'b1;
       #(real'(period / 2) * 1.0e-6);
       clk = 1'b0;
       #(real'(period - period / 2) * 1.0e-6);
-      next_fs = edge_fs + period;
       if (stop) begin
         stopped = 1'b1;
         wait (!stop);
-        stopped = 1'b0;
-        next_fs = now_fs() + period_fs / 2;
+        stopped      = 1'b0;
+        next_edge_fs = now_fs() + period_fs / 2;
         #(real'(period_fs / 2) * 1.0e-6);
       end
     end

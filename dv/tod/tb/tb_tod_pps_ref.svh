@@ -5,6 +5,8 @@
 // reference against the programmed period is p_true_ns against the period.
 // Reference second n starts at phase_ns + n x 10^9 ns of true time.
 class tb_tod_pps_ref;
+  localparam longint unsigned EDGE_GUARD_FS = 2000;
+
   virtual tb_tod_clk_if  ck;
   virtual tb_tod_time_if tif;
   tb_tod_time_env        td;
@@ -108,20 +110,37 @@ class tb_tod_pps_ref;
   // ==========================================================================
   // Driver
   // ==========================================================================
+  // A change due at fs is moved past a rising edge of clk_i that lies within
+  // 2 ps of it. A change in the time step of an edge would race the
+  // synchronizer's first flop, and the checker takes every change at the
+  // first edge after it.
+  function longint unsigned off_edges(input longint unsigned fs);
+    if (fs < ck.edge_fs + EDGE_GUARD_FS) return ck.edge_fs + 2 * EDGE_GUARD_FS;
+    if (fs + EDGE_GUARD_FS > ck.next_edge_fs && fs < ck.next_edge_fs + EDGE_GUARD_FS)
+      return ck.next_edge_fs + 2 * EDGE_GUARD_FS;
+    return fs;
+  endfunction
+
   task run();
     forever begin
       longint unsigned now;
+      longint unsigned clear;
       if (ev_fs.size() == 0) begin
         @(posedge ck.clk);
         continue;
       end
-      now = ck.now_fs();
+      now   = ck.now_fs();
+      clear = off_edges(now);
+      /* verilator lint_off ZERODLY */
       if (ev_fs[0] > now) begin
-        /* verilator lint_off ZERODLY */
         #(real'(ev_fs[0] - now) * 1.0e-6);
-        /* verilator lint_on ZERODLY */
         continue;
       end
+      if (clear != now) begin
+        #(real'(clear - now) * 1.0e-6);
+        continue;
+      end
+      /* verilator lint_on ZERODLY */
       if (ev_level[0] && !tif.pps_i) begin
         rise_fs.push_back(now);
         rise_true.push_back(true_of(now));

@@ -9,7 +9,6 @@ class tb_tod_tests_servo extends tb_tod_tests_time;
 
   // Results
   int unsigned edges_checked;
-  int unsigned rule_late;          // captures that took the edge after the first
   longint      worst_capture;      // 2^-16 ns, against the true edge
   int unsigned accuracy_skipped;   // a step showed between the edge and its capture
   int unsigned samples_checked;
@@ -80,10 +79,9 @@ class tb_tod_tests_servo extends tb_tod_tests_time;
     longint unsigned k;
     bit              found;
     bit              rule_ok;
-    bit              late;
     bit [127:0]      at_rise;
 
-    // the CAPTURE register settles which edge the synchronizer took
+    // the CAPTURE register settles which configuration copies landed
     ktm_last_edge(td.cands[0].h, raw_sec, raw_ns, raw_frac, comp_sec, comp_ns, comp_frac, e,
                   accepted);
     if (accepted) check_capture(got);
@@ -96,8 +94,8 @@ class tb_tod_tests_servo extends tb_tod_tests_time;
                $sformatf("1PPS edge at %0d fs: %s, expected %s", rise_fs,
                          accepted ? "accepted" : "rejected", expect_accept[0] ? "accepted" : "rejected"));
 
-    // capture cycle c = k + F + 2 from the edge that samples the rise, or the
-    // one after
+    // capture cycle c = k + F + 2, where k is the first edge after the rise
+    // because the driver keeps the rise off every clock edge
     found = 1'b0;
     foreach (td.ports[i]) begin
       if (!found && td.ports[i].edge_fs > rise_fs) begin
@@ -106,34 +104,26 @@ class tb_tod_tests_servo extends tb_tod_tests_time;
       end
     end
     rule_ok = 1'b0;
-    late    = 1'b0;
     if (found) begin
-      foreach (td.ports[i]) begin
+      foreach (td.ports[i])
         if (td.ports[i].cycle == k + 64'(filter + 2) && td.ports[i].tod == raw) rule_ok = 1'b1;
-        if (td.ports[i].cycle == k + 64'(filter + 3) && td.ports[i].tod == raw && !rule_ok) begin
-          rule_ok = 1'b1;
-          late    = 1'b1;
-          rule_late++;
-        end
-      end
     end
     tb_check(found && rule_ok,
              $sformatf("1PPS edge at %0d fs: raw capture %s is not tod_o of cycle k + F + 2 (k %0d, F %0d)",
                        rise_fs, tod_str(raw), k, filter));
 
     // within one period of the true edge plus the compensation, taken on the
-    // raw capture so that an overtaking step is left out, with one period more
-    // when the synchronizer took the edge after the first
+    // raw capture so that an overtaking step is left out
     // a step that shows between the edge and the capture moves the raw
     // capture itself, and software keeps steps away from pulses
     if (found && td.cands[0].step_cycle + 5 >= longint'(k) - 1 &&
-        td.cands[0].step_cycle + 5 <= longint'(k) + longint'(filter) + 2 + longint'(late)) begin
+        td.cands[0].step_cycle + 5 <= longint'(k) + longint'(filter) + 2) begin
       accuracy_skipped++;
     end else if (pps.tod_at(rise_fs, at_rise)) begin
       longint err;
       longint p_units;
       p_units = longint'(pps_period >> 32);
-      err = longint'(tod_units(raw) - at_rise) - (64'(filter) + 2 + 64'(late)) * p_units;
+      err = longint'(tod_units(raw) - at_rise) - (64'(filter) + 2) * p_units;
       if ((err < 0 ? -err : err) > (worst_capture < 0 ? -worst_capture : worst_capture))
         worst_capture = err;
       tb_check(err >= -p_units && err <= p_units,
@@ -286,8 +276,8 @@ class tb_tod_tests_servo extends tb_tod_tests_time;
     end
 
     wait_landing();
-    $display("%s: %0d edges checked (%0d took the next edge, %0d with a step before the capture), worst capture %0d/65536 ns from the true edge, period %0d/65536 ns",
-             test_name, edges_checked, rule_late, accuracy_skipped, worst_capture, pps_period >> 32);
+    $display("%s: %0d edges checked (%0d with a step before the capture), worst capture %0d/65536 ns from the true edge, period %0d/65536 ns",
+             test_name, edges_checked, accuracy_skipped, worst_capture, pps_period >> 32);
     $display("%s: accepted %0d, rejected %0d, glitched %0d, missing %0d, overtaken captures %0d",
              test_name, counter(0), counter(1), counter(2), counter(3), td.cands[0].overtaken);
     tb_check(edges_checked >= 10, "too few 1PPS edges checked");

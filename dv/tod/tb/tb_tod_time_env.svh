@@ -32,7 +32,6 @@ class tb_tod_time_env;
   longint unsigned reset_cycles;
   int unsigned     windows;
   int unsigned     max_cands;
-  int unsigned     late_kept;          // 1PPS transitions taken one edge late that survived
   int unsigned     tr2_checked;
   int unsigned     tr2_carry;
   int unsigned     mismatches;
@@ -353,27 +352,11 @@ class tb_tod_time_env;
   // ==========================================================================
   // Every candidate runs this cycle
   // ==========================================================================
+  // The 1PPS driver keeps every change of pps_i at least 2 ps off a rising
+  // edge of clk_i, so in a zero-delay run the synchronizer's first flop takes
+  // the level seen here, and a change taken an edge late is a mismatch.
   function void run_all(input bit pin);
-    tb_tod_cand grown[$];
-    tb_tod_cand c;
-    foreach (cands[i]) begin
-      c = cands[i];
-      // The synchronizer's first flop may take a change one edge late
-      if (pin != c.level && !c.just_late && (pin || c.high_run() <= c.filter_width() + 2)) begin
-        tb_tod_cand late;
-        late = c.clone();
-        late.just_late = 1'b1;
-        late.late++;
-        late.run(c.level);
-        grown.push_back(late);
-      end else begin
-        c.just_late = 1'b0;
-      end
-      c.run(pin);
-      c.just_late = 1'b0;
-      grown.push_back(c);
-    end
-    cands = grown;
+    foreach (cands[i]) cands[i].run(pin);
     cycle++;
   endfunction
 
@@ -434,8 +417,8 @@ class tb_tod_time_env;
       ktm_tod(cands[i].h, sec, ns, frac);
       ktm_increment(cands[i].h, low, high, adj, slew);
       ktm_servo(cands[i].h, st, lc, integ, sadj, smp, busy);
-      tb_note($sformatf("hypothesis %0d: copy %0d executed %0d late %0d T %0d.%09d+%h adj %0d slew %0d state %0d lock %0d integ %0d sample %0d counters %0d %0d %0d %0d",
-                        i, cands[i].entry, cands[i].executed, cands[i].late, sec, ns, frac, adj,
+      tb_note($sformatf("hypothesis %0d: copy %0d executed %0d T %0d.%09d+%h adj %0d slew %0d state %0d lock %0d integ %0d sample %0d counters %0d %0d %0d %0d",
+                        i, cands[i].entry, cands[i].executed, sec, ns, frac, adj,
                         slew, st, lc, integ, smp, ktm_counter(cands[i].h, 0),
                         ktm_counter(cands[i].h, 1), ktm_counter(cands[i].h, 2),
                         ktm_counter(cands[i].h, 3)));
@@ -474,7 +457,7 @@ class tb_tod_time_env;
   function void report();
     $display("%s: time domain: %0d cycles checked, %0d in reset, %0d mismatching, %0d time bus steps (%0d with the carry)",
              test_name, cycles_checked, reset_cycles, mismatches, tr2_checked, tr2_carry);
-    $display("%s: time domain: %0d configuration windows, %0d closed by their bound, at most %0d hypotheses, %0d 1PPS changes taken one edge late",
-             test_name, windows, entries_forced, max_cands, cands[0].late);
+    $display("%s: time domain: %0d configuration windows, %0d closed by their bound, at most %0d hypotheses",
+             test_name, windows, entries_forced, max_cands);
   endfunction
 endclass
