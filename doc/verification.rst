@@ -1524,3 +1524,224 @@ The following were not run or are not covered:
   accepts either copy at that one edge.
 * Regressions over further seeds were run once by the engineers who wrote the
   tests, not as part of ``make test``.
+
+###################################
+Time-of-day counter verification
+###################################
+
+21 Approach
+===========
+
+The time-of-day counter has its own reference model in ``dv/tod/model``, a C
+program called over DPI-C and written from the specification by engineers who
+did not read the RTL. It holds the specification's exact integer arithmetic:
+both times in 2\ :sup:`-48` ns with the wraps, the increment, step, load,
+slew and cancel, the servo with its clamp, step decision, gain terms,
+rounding, saturation, clamps, lock count, states, holdover and its fixed
+result cycles, the 1PPS input's compensation, overtaking steps, decisions and
+missing pulses, and the 1PPS output rule. Its self-test (run ``tod-model`` of
+``make test``) checks it against a second implementation with another
+representation and against worked cases of the specification. The same run
+then simulates the servo loop on the model for the loop figures below.
+
+The top-level testbench in ``dv/tod/tb`` drives both clocks with programmable
+periods and random ratios, both resets at any time, the APB port and a 1PPS
+reference with a frequency offset, a sub-cycle phase, glitches, gaps and
+extra pulses. A configuration copy, a command or a 1PPS edge lands in a cycle
+that the testbench cannot see, so its checker keeps one copy of the model for
+every cycle in which the change could have landed within the bounds of
+section 30.1, drops a copy whose outputs disagree with the ports, and merges
+copies that reach the same state. ``tod_o``, ``time_o`` and ``pps_o`` are
+compared with the model in every cycle, and ``time_o`` is also checked on its
+own to move by the period in use or by one more. Servo values, counters,
+status levels, the coherent groups and the configuration in use are read back
+through the APB port, and every command is checked to execute exactly once,
+in order, or to be reported dropped.
+
+Every test runs in the simulator and in Verilator from a random register
+state on a fixed seed, with every assertion of the RTL on, and stops on a
+watchdog. The counter, the servo, the 1PPS input, the register file and the
+command path also have unit testbenches, whose expected values come from
+references written in the testbench from the specification.
+
+22 Tests
+========
+
+The top-level tests are listed below. ``make test`` runs them with the seeds
+of ``dv/tod/tb/tests.txt``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 60 12 12
+
+   * - Test
+     - Checks
+     - Specification
+     - Review
+   * - ``counter``
+     - Nominal and random periods up to 1 ms, adjustments, slews, steps and
+       loads, a step or load command meeting a servo step, loads during a
+       slew, steps and loads in a 1PPS output pulse, second carries and a
+       wrap of the 48-bit seconds, changes with ``APPLY`` clear and set
+     - 25, 26, 29, 30.1
+     -
+   * - ``tr2``
+     - Steps, loads and slews in mid-run with ``time_o`` checked in every
+       cycle
+     - 25.2
+     - TR-2, TR-3
+   * - ``pps_out``
+     - Every ``pps_o`` rise and width, lead, width and enable changes at
+       boundaries, across steps and loads
+     - 29
+     -
+   * - ``pps_in``
+     - Captures against their sampling edge and the true edge plus the
+       compensation, glitches shorter than the filter, ``pps_i`` high when a
+       reset ends, pulses inside the holdoff, pulses outside the window while
+       locked, missing pulses, a step that overtakes a capture
+     - 28
+     - TR-6, TR-7
+   * - ``servo_arith``
+     - Every sample's adjustment, integrator, step and state against the
+       model, in software mode at 2.56 ns and in 1PPS mode at compressed
+       periods, frequency and integrator saturation, steps in each step
+       mode, holdover entry and exit, holdover with the reference moved
+       beyond the window
+     - 27
+     - TR-8
+   * - ``servo_loop``
+     - The loop at a 1 ms period with a 1PPS reference of random offset and
+       sub-cycle phase, lock and true phase error after lock
+     - 27, 28
+     -
+   * - ``holdover``
+     - Drift during 20 s of holdover against the residual frequency error
+       times the duration plus one period
+     - 27.4
+     -
+   * - ``commands``
+     - Commands that meet, writes while busy, a time-domain reset with a
+       command in flight and writes during and just after it, a register
+       reset alone with a non-nominal period and the servo in holdover
+     - 23, 26, 31.3
+     - TR-4, TR-5
+   * - ``clocks_resets``
+     - A stopped ``clk_i`` with ``STALLED`` and reads that complete, random
+       clock ratios, each reset alone in mid-operation, random reset pulses
+       while the mirrors are busy, an APB access and a 1PPS edge in the
+       first cycle after each reset
+     - 23, 30
+     -
+
+23 Results
+==========
+
+The figures below come from one ``make test`` run on this tree (16 runs in
+each simulator) and from the model's loop runs in ``tod-model``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 25 25
+
+   * - Figure
+     - Target
+     - Result
+   * - ``tod_o``, ``time_o`` and ``pps_o`` against the model
+       (``make test``, every test)
+     - equal in every cycle
+     - no mismatching cycle
+   * - ``time_o`` step (``make test``, every test)
+     - the period in use, or one more
+     - every cycle
+   * - Servo loop on the model at 390.625 MHz, 200 random runs and 5
+       corners of ±100 ppm and ±0.5 s, 300 samples (``make test``,
+       ``tod-model``)
+     - lock within 64 samples, true phase error after lock within 4 ns,
+       frequency error over 16 samples within 1 ppb
+     - lock by sample 34, at most 3.124 ns, at most 0.186 ppb
+   * - Holdover on the model at 390.625 MHz, 100 s (``make test``,
+       ``tod-model``)
+     - drift within the held frequency error times the duration plus one
+       period
+     - at most 0.988 of the bound, held error at most 0.45 ppb
+   * - Servo loop on the model at a 1 ms period (``make test``,
+       ``tod-model``)
+     - lock within 64 samples, phase within two periods
+     - lock by sample 25, at most 1.33 ms
+   * - Servo loop in RTL at a 1 ms period (``make test``, ``servo_loop``, 4
+       runs)
+     - lock within 64 samples, phase within two periods
+     - lock by sample 21, at most 1.19 periods
+   * - Holdover in RTL at a 1 ms period (``make test``, ``holdover``, 20 s)
+     - drift within the residual error times the duration plus one period
+     - within the bound in both runs
+   * - 1PPS capture against the true edge plus the compensation
+       (``make test``, ``pps_in``)
+     - within one period
+     - at most 0.67 period for the captures taken at the first edge after
+       the rise
+
+The loop at 390.625 MHz uses ``KP``, ``KI`` and thresholds that the model's
+loop program prints. The holdover figure on the model uses a
+``PPS_TIMEOUT`` of 1.1 s. With the reset value of 1.5 s, 7 of 205 runs went up
+to 1.04 of the bound, because the proportional term of the last sample acts
+for the whole timeout before holdover sets the adjustment to the integrator.
+
+24 Unit testbenches and proofs
+==============================
+
+The unit testbenches and formal proofs of the block are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 52 22
+
+   * - Run
+     - Checks
+     - Result
+   * - ``unit-kt_tod_counter``
+     - Both times every cycle against a cycle reference of sections 25, 26
+       and 29, random periods up to 1 ms, steps, loads, slews with clamps,
+       meetings with servo steps, waiting samples, second carries, wraps of
+       the 48-bit seconds, resets
+     - 2,606,647 checks, none failed
+   * - ``unit-kt_tod_servo``
+     - Section 27 bit for bit: clamp, step decision in every mode, shifts
+       -32 and +31, saturation at ±(2\ :sup:`63` - 1), rounding halves,
+       clamps and their count, lock count and every transition, holdover,
+       mode and limit changes, events in the busy time
+     - 2,244,257 checks, none failed
+   * - ``unit-kt_tod_pps_in``
+     - Filter, arming, glitches, capture cycle, compensation borrow and
+       carry, overtaking steps, loads, holdoff, window, missing pulses,
+       edges in flight
+     - 1,921,048 checks, none failed
+   * - ``unit-kt_tod_regs``
+     - Map, strobes, reserved bits, reset values, the command handshake and
+       its refusals, drops, coherent reads, events, the stall count past
+       2\ :sup:`17` cycles
+     - about 900,000 checks, none failed
+   * - ``unit-kt_tod_cmd_path``
+     - The real command path (register side, both mirrors, counter) at
+       random clock ratios with resets of either side as short as one cycle,
+       with the properties of ``formal/kt_tod_cmd_sva.sv``
+     - 2,000 to 2,700 commands done and 260 to 360 dropped per run, none
+       lost or repeated
+   * - ``formal-kt_tod_accum``
+     - The segmented accumulators equal one wide sum with the wrap, for any
+       period, adjustment, slew, step and load
+     - 12 assertions proved unbounded (k-induction, depth 5), 7 covers
+       reached
+   * - ``formal-kt_tod_cmd``
+     - Across independent resets of both domains: no command executes twice
+       or after its drop, a command reported done executed exactly once, the
+       first copy after a reset executes nothing
+     - 4 assertions proved to a depth of 80 steps with both clocks at one
+       rate (bounded), 6 covers reached
+
+The unbounded proof of the command path ran 13 minutes with free clocks and
+20 minutes with equal clocks without a result, so the job is bounded, and
+other clock ratios are run in simulation by ``unit-kt_tod_cmd_path``. The
+command proof and the accumulator proof read a few internal registers of the
+counter by name.
