@@ -1679,8 +1679,8 @@ each simulator) and from the model's loop runs in ``tod-model``.
    * - 1PPS capture against the true edge plus the compensation
        (``make test``, ``pps_in``)
      - within one period
-     - at most 0.67 period for the captures taken at the first edge after
-       the rise
+     - at most 0.67 period, every capture taken at the first clock edge
+       after the rise as the rule gives
 
 The loop at 390.625 MHz uses ``KP``, ``KI`` and thresholds that the model's
 loop program prints. The holdover figure on the model uses a
