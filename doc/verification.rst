@@ -1682,8 +1682,14 @@ each simulator) and from the model's loop runs in ``tod-model``.
      - at most 0.67 period, every capture taken at the first clock edge
        after the rise as the rule gives
 
-The loop at 390.625 MHz uses ``KP``, ``KI`` and thresholds that the model's
-loop program prints. The holdover figure on the model uses a
+The loop at 390.625 MHz uses ``KP`` 63,050 with shift -13, ``KI`` 36,029 with
+shift -14, a step threshold of 1 ms with step mode 1, lock and unlock
+thresholds of 4 ns and 16 ns, ``LOCK_COUNT`` 8, a frequency limit of 500 ppm
+of the period, ``PPS_FILTER`` 4, ``PPS_COMP`` of six periods and a window of
+1 us, as the model's loop program prints them. The sub-cycle phase of the
+edges comes from a random clock phase per run and the drift of the offset,
+and it was one tuning round: seeds 11 to 13 with 1,000 runs each also met
+every target. The holdover figure on the model uses a
 ``PPS_TIMEOUT`` of 1.1 s. With the reset value of 1.5 s, 7 of 205 runs went up
 to 1.04 of the bound, because the proportional term of the last sample acts
 for the whole timeout before holdover sets the adjustment to the integrator.
@@ -1745,3 +1751,36 @@ The unbounded proof of the command path ran 13 minutes with free clocks and
 other clock ratios are run in simulation by ``unit-kt_tod_cmd_path``. The
 command proof and the accumulator proof read a few internal registers of the
 counter by name.
+
+27 Limits
+=========
+
+The following were not run or are not covered:
+
+* Layout, equivalence and gate-level runs of the block. ``make synth-tod`` was
+  run, and the figures are in the README.
+* The command proof is bounded, to 80 steps with both clocks at one rate.
+  Other ratios are run in simulation only.
+* The holdover figures measure the drift against the frequency error of the
+  held adjustment, which the model's own integrator gives, so they check the
+  time from the last pulse to holdover and that the held rate stays put. At
+  the 1 ms period of the RTL tests the held error is as large as the
+  reference offset (16 to 205 ppm), because each sample is quantized to a
+  whole period, so the small-residual case is measured on the model only.
+* The testbench keeps the number of landing hypotheses bounded by its
+  stimulus: slews and adjustments below about 2\ :sup:`30` per cycle are not
+  used, and hypotheses that differ only in the 32 hidden fraction bits are
+  ended by register reads or, failing that, by a load command.
+* ``PSLVERR`` of a command write is checked only where the busy state is
+  certain, status and counter reads are retried over a few round trips until a
+  hypothesis explains them, and ``irq_o`` is checked for the stall event
+  only. The ``STATE`` event and four of the six counter events are not
+  checked.
+* The meetings of a command with a servo step and of a step with a capture
+  are reached by aiming commands at cycles from the measured landing latency,
+  and the tests assert that each happened at least once.
+* The unit testbenches' references were written by the designers of the
+  units from the specification, so they share their reading of it. The
+  top-level tests and the model were written by engineers who did not read
+  the RTL.
+* No run of the block uses the late synchronizer model.
