@@ -1752,6 +1752,23 @@ other clock ratios are run in simulation by ``unit-kt_tod_cmd_path``. The
 command proof and the accumulator proof read a few internal registers of the
 counter by name.
 
+26 Coverage
+===========
+
+``make coverage`` measures the block on its own file list with its own waiver
+file, ``dv/tod/coverage_waivers.txt``, from the 16 top-level runs and the unit
+testbenches of the counter, the servo, the 1PPS input, the register file and
+the command path. In the last run it reached 270 of 270 line points, 296 of
+296 branch points and all 29 cover points of the RTL, with 9 points waived.
+Eight of them are arms that end in ``return`` or in a function's clamp,
+which this Verilator never counts, and each was shown to run in a copy with
+the returns rewritten as assignments. The ninth is the empty default of the
+register write function, which the address decode never reaches. The
+top-level runs alone miss 13 of the cover points and 6 branches, which only
+the unit testbenches reach (meetings inside the servo's busy time, a missing
+pulse in it, 1PPS edges every other cycle). The block's coverage took about
+200 s of the ``make coverage`` run at three jobs.
+
 27 Limits
 =========
 
