@@ -331,7 +331,7 @@ target and test that covers it.
      - ``make test``: ``tr2`` (a step, a load and a slew in mid-run, with
        ``time_o`` checked in every cycle) and every test through the
        per-cycle checker and the port assertion ``TimeAdvances``
-     - see section 6
+     - passes
    * - TR-3
      - A locked follower learned of a slew only through its phase error and
        stepped backward in the middle of a slew meant to keep time monotonic.
@@ -339,7 +339,7 @@ target and test that covers it.
      - Removed with the followers (TR-1), and the time bus never slews
        (TR-2).
      - as TR-2
-     - see section 6
+     - passes
    * - TR-4
      - A time-domain reset between a command write and its copy made the
        first copy after the reset take the new number without executing, so
@@ -352,7 +352,7 @@ target and test that covers it.
      - ``make test``: ``commands`` (a time-domain reset with a command in
        flight, command writes during and just after it), ``make formal``:
        ``kt_tod_cmd``
-     - see section 6
+     - passes
    * - TR-5
      - After a register reset the first copy put the reset period of
        2.56 ns in use on a 156.25 MHz reference programmed to 6.4 ns, so time
@@ -363,7 +363,7 @@ target and test that covers it.
        is readable so software can restore the registers.
      - ``make test``: ``commands`` (a register reset alone with a
        non-nominal period and the servo in holdover)
-     - see section 6
+     - passes
    * - TR-6
      - 1PPS edges could arrive faster than the servo could take them while
        it was unlocked.
@@ -371,14 +371,14 @@ target and test that covers it.
      - A holdoff after each accepted edge, of at least 32 cycles and of
        ``PPS_HOLDOFF`` on the time bus.
      - ``make test``: ``pps_in`` (pulses inside the holdoff)
-     - see section 6
+     - passes
    * - TR-7
      - A ``pps_i`` already high when a reset ended gave an edge at once.
      - medium
      - The detector arms on a low level first, and the synchronizer starts
        high.
      - ``make test``: ``pps_in`` (``pps_i`` high when the reset ends)
-     - see section 6
+     - passes
    * - TR-8
      - A window applied in holdover rejected every pulse of a reference that
        had drifted during holdover, so the servo never left it.
@@ -386,4 +386,12 @@ target and test that covers it.
      - The window applies only while the servo is locked.
      - ``make test``: ``servo_arith`` (holdover with the reference moved
        beyond the window, and its exit)
-     - see section 6
+     - passes
+
+6 Time-of-day counter status
+============================
+
+The status column of section 5 gives the result of the named tests in the last
+run of ``make test`` and ``make formal`` on this tree. The command proof of
+TR-4 is bounded, to 80 steps with both clocks at one rate, and other clock
+ratios are run by the unit testbench of the command path.
