@@ -38,6 +38,17 @@ class tb_tod_cand;
   int unsigned overtaken;            // step executed between a capture and its decision
   int unsigned n_events[16];
 
+  // Requests that met the servo's busy time
+  int          last_mode = -1;       // servo mode in use in the last cycle run
+  longint      mode_cycle = -100;    // first cycle of the last mode change
+  bit          sample_held;
+  int unsigned held_taken;           // held sample taken in s + 17
+  int unsigned mode_in_busy[3];      // by the new mode: off, 1PPS, software
+  int unsigned missing_at_decision;
+  int unsigned missing_in_busy;
+  int          in_flight;            // 1PPS edges captured and not decided
+  int          max_in_flight;
+
   function new(input bit make = 1'b1);
     if (make) h = ktm_new();
   endfunction
@@ -69,6 +80,15 @@ class tb_tod_cand;
     c.load_in_pulse = load_in_pulse;
     c.overtaken     = overtaken;
     c.n_events      = n_events;
+    c.last_mode     = last_mode;
+    c.mode_cycle    = mode_cycle;
+    c.sample_held   = sample_held;
+    c.held_taken    = held_taken;
+    c.mode_in_busy  = mode_in_busy;
+    c.missing_at_decision = missing_at_decision;
+    c.missing_in_busy     = missing_in_busy;
+    c.in_flight     = in_flight;
+    c.max_in_flight = max_in_flight;
     return c;
   endfunction
 
@@ -88,6 +108,9 @@ class tb_tod_cand;
     clear_count = '0;
     op          = '0;
     log.delete();
+    last_mode   = -1;
+    sample_held = 1'b0;
+    in_flight   = 0;
   endfunction
 
   // ==========================================================================
@@ -140,6 +163,8 @@ class tb_tod_cand;
     int              high;
     longint          adj;
     longint          slew_before;
+    int              mode;
+    mode = (ktm_in_use_reg(h, 'h204) >> 4) & 3;
     ktm_outputs(h, sec, ns, frac, tv, pps_before);
     ktm_increment(h, low, high, adj, slew_before);
     ktm_cycle(h, int'(op), int'(arg[0]), int'(arg[1]), int'(arg[2]), int'(arg[3]), lvl);
@@ -151,7 +176,26 @@ class tb_tod_cand;
     ev = ktm_events(h);
     m  = longint'(ktm_cycles(h)) - 1;
     for (int b = 0; b < 13; b++) if (ev[b]) n_events[b]++;
+
+    // busy time of the sample of cycle sample_cycle
+    if (last_mode >= 0 && mode != last_mode) begin
+      mode_cycle = m;
+      if (m >= sample_cycle + 1 && m <= sample_cycle + 16) mode_in_busy[(mode == 3) ? 0 : mode]++;
+    end
+    last_mode = mode;
+    if ((ev & KTM_EV_SAMPLE_WAIT) != 0) sample_held = 1'b1;
+    if ((ev & KTM_EV_SAMPLE) != 0 && sample_held) begin
+      if (m == sample_cycle + 17) held_taken++;
+      sample_held = 1'b0;
+    end
     if ((ev & KTM_EV_SAMPLE) != 0) sample_cycle = m;
+    if ((ev & KTM_EV_MISSING) != 0) begin
+      if (m == sample_cycle) missing_at_decision++;
+      else if (m > sample_cycle && m <= sample_cycle + 16) missing_in_busy++;
+    end
+    if ((ev & KTM_EV_CAPTURE) != 0) in_flight++;
+    if (in_flight > max_in_flight) max_in_flight = in_flight;
+    if ((ev & (KTM_EV_ACCEPTED | KTM_EV_REJECTED)) != 0 && in_flight > 0) in_flight--;
     if ((ev & KTM_EV_CAPTURE) != 0) begin
       capture_cycle = m;
       if (step_cycle >= m - 4) overtaken++;

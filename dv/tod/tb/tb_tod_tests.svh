@@ -89,6 +89,7 @@ class tb_tod_tests;
       if (td.cands.size() > 1) prune_pair(KT_TOD_REG_SAMPLE_LO);
       if (td.cands.size() > 1) prune_pair(KT_TOD_REG_INTEG_LO);
       if (td.cands.size() > 1) prune_pair(KT_TOD_REG_ADJ_LO);
+      if (td.cands.size() > 1) prune_state();
     end
     if (td.cands.size() > 1 && load_resolves) begin
       bit ok;
@@ -241,6 +242,25 @@ class tb_tod_tests;
     expected = status_value(td.cands[0], addr, 1'b0);
     tb_check(ok, $sformatf("%s (%h) reads %h, expected %h", name, addr, rdata & mask,
                            expected & mask));
+  endtask
+
+  // Drops the hypotheses whose servo state STATUS does not show
+  task prune_state();
+    bit [31:0]  rdata;
+    tb_tod_cand kept[$];
+    apb.read(KT_TOD_REG_STATUS, rdata);
+    foreach (td.cands[i])
+      if (status_value(td.cands[i], KT_TOD_REG_STATUS, 1'b0)[KT_TOD_ST_STATE_LSB+:3] ==
+          rdata[KT_TOD_ST_STATE_LSB+:3])
+        kept.push_back(td.cands[i]);
+    if (kept.size() == 0 || kept.size() == td.cands.size()) return;
+    foreach (td.cands[i]) begin
+      bit k;
+      k = 1'b0;
+      foreach (kept[j]) if (kept[j] == td.cands[i]) k = 1'b1;
+      if (!k) td.cands[i].free();
+    end
+    td.cands = kept;
   endtask
 
   // A pair of words read low first, the high word from the holding register

@@ -425,6 +425,199 @@ class tb_tod_tests_servo extends tb_tod_tests_time;
   endtask
 
   // ==========================================================================
+  // servo_meet
+  // ==========================================================================
+  task set_mode(input int mode);
+    apb.set_ctrl(1'b1, mode, 2, 1'b0);
+    wait_landing();
+  endtask
+
+  // Model cycle whose clk_i edge follows the time fs
+  function longint unsigned cycle_at(input longint unsigned fs);
+    return ktm_cycles(td.cands[0].h) + (fs - t_ck.edge_fs) / t_ck.period_fs;
+  endfunction
+
+  task wait_model_cycle(input longint unsigned m);
+    while (ktm_cycles(td.cands[0].h) < m) @(posedge t_ck.clk);
+  endtask
+
+  task burst(input int edges);
+    longint unsigned base;
+    int              accepted;
+    int              rejected;
+    accepted = counter(0);
+    rejected = counter(1);
+    base     = t_ck.edge_fs + 64'd20 * t_ck.period_fs + t_ck.period_fs / 2;
+    for (int i = 0; i < edges; i++) begin
+      pps.add(base + 64'(2 * i) * t_ck.period_fs, 1'b1);
+      pps.add(base + 64'(2 * i + 1) * t_ck.period_fs, 1'b0);
+    end
+    wait_cycles(2 * edges + 60);
+    tb_check(counter(0) == accepted + 1 && counter(1) == rejected + edges - 1,
+             $sformatf("burst of %0d one-cycle pulses at filter %0d: %0d accepted and %0d rejected, expected 1 and %0d",
+                       edges, filter, counter(0) - accepted, counter(1) - rejected, edges - 1));
+    wait_cycles(100);
+  endtask
+
+  int mode_latency[2] = '{10, 10};
+  int sample_lag;
+
+  // With to_off the changes in the busy time go to off, otherwise between
+  // 1PPS and software mode
+  task servo_meet(input bit to_off);
+    int          held_before;
+    int          taken_before;
+    int unsigned tries;
+    int          flight[2];
+    real         p_ns;
+    int          latency_sum[2];
+    int          latency_count[2];
+    longint unsigned c;
+
+    // a fast pclk_i keeps the landing latency within a few cycles of clk_i
+    c = 64'(urange(2_000_000, 8_000_000));
+    set_clocks(c, c / 64'(urange(1, 3)) + 64'(urange(0, 999)) * 2);
+    start();
+
+    // 1PPS mode, no steps, a small limit
+    pps_setup(current_period(), 1, 0, 1, 2);
+    apb.set_apply(1'b0);
+    apb.set_gain(1'b0, urange(1, 65535), urange(-32, -8));
+    apb.set_gain(1'b1, urange(1, 65535), urange(-32, -8));
+    apb.set_freq_limit(64'(urange(1, 1 << 20)) << 16);
+    apb.set_step_threshold(64'h7FFF_FFFF_FFFF);
+    apb.set_lock_thresholds(urand64() >> 20, urand64() >> 18);
+    apb.write(KT_TOD_REG_LOCK_COUNT, urange(0, 2));
+    apb.write(KT_TOD_REG_PPS_WINDOW, 32'hFFFF_FFFF);
+    apb.write(KT_TOD_REG_PPS_HOLDOFF, 0);
+    apb.write(KT_TOD_REG_PPS_TIMEOUT, 32'hFFFF_FFFF);
+    set_mode(1);
+
+    // mode changes and sample commands in the busy time, aimed from the
+    // sample delay and landing latencies measured on earlier landings
+    sample_lag = 11;
+    begin
+      longint unsigned rise;
+      longint unsigned rise_cycle;
+      rise       = t_ck.edge_fs + 64'd20 * t_ck.period_fs + t_ck.period_fs / 3;
+      rise_cycle = cycle_at(rise);
+      pps.pulse_cycles(rise, 6);
+      wait_cycles(60);
+      if (td.cands[0].sample_cycle > longint'(rise_cycle))
+        sample_lag = int'(td.cands[0].sample_cycle - longint'(rise_cycle));
+    end
+    held_before  = td.cands[0].n_events[11];
+    taken_before = td.cands[0].held_taken;
+    tries        = 0;
+    for (int t = 0; t < 60; t++) begin
+      longint unsigned rise;
+      longint unsigned rise_cycle;
+      longint unsigned write_cycle;
+      int              variant;
+      bit              ok;
+      if (t >= 6 && td.cands[0].held_taken > taken_before && td.cands[0].mode_in_busy[2] != 0 &&
+          td.cands[0].mode_in_busy[to_off ? 0 : 1] != 0)
+        break;
+      tries++;
+      variant = (t % 4 < 2) ? 0 : t % 4 - 1;
+      set_mode((variant == 2) ? 2 : 1);
+      apb.wait_idle();
+      apb.set_args($urandom, {16'($urandom), 16'($urandom)}, $urandom, $urandom);
+      if (variant == 2) begin
+        // a software sample, then a change right behind it
+        apb.command(KT_TOD_CMD_SAMPLE, ok, 0);
+        wait_pclk((t / 3) % 3);
+        apb.set_ctrl(1'b1, to_off ? 3 * (t / 4 % 2) : 1, 2, 1'b0);
+        wait_landing();
+      end else begin
+        // a 1PPS sample, then a change to software with a sample command
+        // behind it, aimed from s + 2 to s + 9 because the command may land
+        // a round trip after the change, or a change alone, aimed from s + 1
+        // to s + 14. The landing latency varies by several cycles with the
+        // phase of the mirror.
+        rise       = t_ck.edge_fs + 64'(20 + mode_latency[variant == 0]) * t_ck.period_fs +
+                     t_ck.period_fs / 3;
+        rise_cycle = cycle_at(rise);
+        pps.pulse_cycles(rise, 6);
+        wait_model_cycle(rise_cycle + 64'(sample_lag) - 64'(mode_latency[variant == 0]) +
+                         64'((variant == 0) ? urange(2, 9) : urange(1, 14)));
+        write_cycle = ktm_cycles(td.cands[0].h);
+        apb.set_ctrl(1'b1, (variant == 0 || !to_off) ? 2 : 3 * (t / 4 % 2), 2, 1'b0);
+        if (variant == 0) apb.command(KT_TOD_CMD_SAMPLE, ok, 0);
+        wait_cycles(60);
+        wait_landing();
+        if (td.cands[0].mode_cycle > longint'(write_cycle)) begin
+          latency_sum[variant == 0] += int'(td.cands[0].mode_cycle - longint'(write_cycle));
+          latency_count[variant == 0]++;
+          mode_latency[variant == 0] = latency_sum[variant == 0] / latency_count[variant == 0];
+        end
+        if (verbose)
+          tb_note($sformatf("busy try %0d: rise in cycle %0d, written in cycle %0d, %0d accepted, %0d waits",
+                            t, rise_cycle, write_cycle, counter(0), td.cands[0].n_events[11]));
+      end
+      check_servo_regs();
+      if (verbose)
+        tb_note($sformatf("busy try %0d: sample in cycle %0d, mode change in cycle %0d, latency %0d %0d, sample delay %0d",
+                          t, td.cands[0].sample_cycle, td.cands[0].mode_cycle, mode_latency[0],
+                          mode_latency[1], sample_lag));
+    end
+    $display("%s: %0d tries, %0d sample commands held, %0d taken in s + 17, mode changes in the busy time to off %0d, 1PPS %0d, software %0d",
+             test_name, tries, td.cands[0].n_events[11] - held_before, td.cands[0].held_taken - taken_before,
+             td.cands[0].mode_in_busy[0], td.cands[0].mode_in_busy[1], td.cands[0].mode_in_busy[2]);
+    tb_check(td.cands[0].n_events[11] > held_before, "no sample command waited for the busy time");
+    tb_check(td.cands[0].held_taken > taken_before, "no held sample command was taken in s + 17");
+    tb_check(td.cands[0].mode_in_busy[2] != 0, "no change to software mode in the busy time");
+    if (to_off) tb_check(td.cands[0].mode_in_busy[0] != 0, "no change to off in the busy time");
+    else tb_check(td.cands[0].mode_in_busy[1] != 0, "no change to 1PPS mode in the busy time");
+
+    // missing pulses in the decision cycle and in the busy time, with a
+    // timeout from 6.6 to 15.6 periods. The timer stops before each landing
+    // check, so hypotheses that differ in the missing count alone can be told
+    // apart by the counter.
+    set_mode(1);
+    p_ns = ns_of_period(current_period());
+    for (int j = 0; j < 10; j++) begin
+      apply_write(KT_TOD_REG_PPS_TIMEOUT, 32'(longint'(p_ns * (6.6 + real'(j)))));
+      wait_cycles(bound_clk + 8 + int'(64'(bound_pclk + 4) * p_ck.period_fs / t_ck.period_fs));
+      for (int i = 0; i < 3; i++) begin
+        pps.pulse_cycles(t_ck.edge_fs + 64'(20 + i) * t_ck.period_fs + t_ck.period_fs / 3, 4);
+        wait_cycles(80);
+      end
+      // the timer reference of a missing pulse depends on the landing, and
+      // the next accepted edge sets it alike in every hypothesis
+      apply_write(KT_TOD_REG_PPS_TIMEOUT, 32'hFFFF_FFFF);
+      wait_cycles(bound_clk + 8 + int'(64'(bound_pclk + 4) * p_ck.period_fs / t_ck.period_fs));
+      pps.pulse_cycles(t_ck.edge_fs + 64'd20 * t_ck.period_fs + t_ck.period_fs / 3, 4);
+      wait_cycles(80);
+      wait_landing();
+      check_servo_regs();
+      check_counters();
+    end
+    $display("%s: missing pulses in the decision cycle %0d, in the busy time %0d",
+             test_name, td.cands[0].missing_at_decision, td.cands[0].missing_in_busy);
+    tb_check(td.cands[0].missing_at_decision != 0, "no missing pulse in a decision cycle");
+    tb_check(td.cands[0].missing_in_busy != 0, "no missing pulse in the busy time");
+
+    // one-cycle runs at filter widths 0 and 1
+    for (int f = 0; f < 2; f++) begin
+      filter = f;
+      apply_write(KT_TOD_REG_PPS_FILTER, f);
+      wait_landing();
+      td.cands[0].max_in_flight = 0;
+      for (int i = 0; i < 3; i++) burst(urange(6, 14));
+      wait_landing();
+      flight[f] = td.cands[0].max_in_flight;
+      check_counters();
+      check_servo_regs();
+    end
+    $display("%s: 1PPS edges in flight at filter 0 %0d, at filter 1 %0d", test_name, flight[0], flight[1]);
+    tb_check(flight[0] >= 3 && flight[1] >= 3,
+             $sformatf("at most %0d and %0d 1PPS edges in flight at filter 0 and 1, expected 3 or more",
+                       flight[0], flight[1]));
+    finish();
+  endtask
+
+  // ==========================================================================
   // Test selection
   // ==========================================================================
   virtual task run(input string name);
@@ -436,6 +629,14 @@ class tb_tod_tests_servo extends tb_tod_tests_time;
       "servo_arith": begin
         watchdog(50000.0);
         servo_arith();
+      end
+      "servo_meet": begin
+        watchdog(50000.0);
+        servo_meet(1'b0);
+      end
+      "servo_meet_off": begin
+        watchdog(50000.0);
+        servo_meet(1'b1);
       end
       default: super.run(name);
     endcase
