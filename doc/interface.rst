@@ -2180,7 +2180,9 @@ manual adjustment needs ``FREQ_LIMIT`` too. Otherwise it is the servo's
 adjustment ``A``. The adjustment in use follows a new configuration one cycle
 after that configuration is in use, so ``A(m)`` is formed from the
 configuration in use in cycle ``m-1``, while ``P(m)`` is that of cycle ``m``. A change of the servo mode in use has the effect below, in
-the cycle after the new configuration is in use.
+the cycle after the new configuration is in use, or, while the servo is busy
+with a sample, at the end of the busy time (section 27.6). Until then the
+adjustment in use stays the servo's, also for a change to off.
 
 * To off: state off, integrator 0, adjustment the manual one.
 * From off to 1PPS or software mode: state acquiring, lock count 0, the
