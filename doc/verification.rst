@@ -1620,6 +1620,13 @@ of ``dv/tod/tb/tests.txt``.
        times the duration plus one period
      - 27.4
      -
+   * - ``servo_meet``, ``servo_meet_off``
+     - A sample command held in the busy time and taken at its end, missing
+       pulses in a decision cycle and in the busy time, mode changes between
+       1PPS and software mode and to off landing in the busy time, 1PPS edges
+       every other cycle at filter widths 0 and 1 with several in flight
+     - 26.5, 27.6, 28.1, 28.5, 28.7
+     -
    * - ``commands``
      - Commands that meet, writes while busy, a time-domain reset with a
        command in flight and writes during and just after it, a register
@@ -1763,10 +1770,12 @@ the command path. In the last run it reached 270 of 270 line points, 296 of
 Eight of them are arms that end in ``return`` or in a function's clamp,
 which this Verilator never counts, and each was shown to run in a copy with
 the returns rewritten as assignments. The ninth is the empty default of the
-register write function, which the address decode never reaches. The
-top-level runs alone miss 13 of the cover points and 6 branches, which only
-the unit testbenches reach (meetings inside the servo's busy time, a missing
-pulse in it, 1PPS edges every other cycle). The block's coverage took about
+register write function, which the address decode never reaches. Measured
+before the ``servo_meet`` tests were added, the top-level runs alone missed
+13 of the cover points and 6 branches, which only the unit testbenches reached
+(meetings inside the servo's busy time, a missing pulse in it, 1PPS edges every
+other cycle). ``servo_meet`` and ``servo_meet_off`` were written for those
+cases, and the top-level runs alone were not measured again. The block's coverage took about
 200 s of the ``make coverage`` run at three jobs.
 
 27 Limits
