@@ -753,9 +753,11 @@ static void servo_update(model_t *h, uint64_t m, int took_sample, int command,
   servo->adj = clamp64(servo->adj, -limit, limit);
 }
 
+/* Reads the servo's mode rather than the configuration's, because a mode
+ * change in the busy time keeps the servo's adjustment in use up to s + 16 */
 static int64_t adj_in_use(const model_t *h)
 {
-  if (mode_class(h->cfg_prev.servo_mode) == CLASS_OFF) {
+  if (h->servo.mode == CLASS_OFF) {
     return manual_of(&h->cfg_prev);
   }
   return h->servo.adj;

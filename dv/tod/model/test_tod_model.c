@@ -1222,19 +1222,25 @@ static void test_servo_timing(void)
     check(adj_of_last_cycle(h) == 1000, "adjustment in use within the new limit");
   }
 
-  /* mode to off in the busy time: manual A at once, servo off after it */
+  /* mode 3 in the busy time: servo A to s + 16, then off */
   {
     uint64_t s = ktm_cycles(h);
+    long long held_adj = adj_of_last_cycle(h);
     sample_command(h, 5);
     c.servo_mode = 3;
     c.freq_adj = -7;
     use(h, &c);
+    wrong = 0;
+    while (ktm_cycles(h) < s + 17) {
+      check(servo_state(h) != KTM_STATE_OFF,
+            "off waits for the sample");
+      idle(h);
+      wrong += adj_of_last_cycle(h) != held_adj;
+    }
+    check(wrong == 0, "servo adjustment in use to s + 16 after a change to off: "
+          "%d cycles differ", wrong);
     idle(h);
-    idle(h);
-    check(adj_of_last_cycle(h) == -7, "manual adjustment in use once the mode is off");
-    idles(h, (int)(s + 16 - ktm_cycles(h)));
-    check(servo_state(h) != KTM_STATE_OFF, "off waits for the sample");
-    idle(h);
+    check(adj_of_last_cycle(h) == -7, "manual adjustment in use from s + 17");
     servo_values(h, &lock, &integ, &servo_adj);
     check(servo_state(h) == KTM_STATE_OFF && integ == 0 && servo_adj == -7,
           "mode 3 is off: state off, I 0, manual A");
@@ -1708,6 +1714,165 @@ static void test_pps_in(void)
 }
 
 /* ===========================================================================
+ * Mode changes in the busy time
+ * ===========================================================================
+ */
+typedef struct {
+  int first_at;        /* offset from s, 0 for none */
+  int first_mode;
+  int second_at;
+  int second_mode;
+} mode_plan_t;
+
+/* Runs s + 1 to s + 17 after a sample in s with the planned changes, and
+ * counts the cycles whose adjustment in use or state is not the held one
+ * before s + 17 or the expected one in s + 17 */
+static int busy_mode_run(void *h, config_t *c, const mode_plan_t *plan,
+                         const ref_servo_t *before, const ref_servo_t *after)
+{
+  int wrong = 0;
+  int offset;
+  for (offset = 1; offset <= KTM_SERVO_BUSY + 1; offset++) {
+    long long adj_expected = offset <= KTM_SERVO_BUSY ? before->adj : after->adj;
+    if (offset == plan->first_at || offset == plan->second_at) {
+      c->servo_mode = offset == plan->first_at ? plan->first_mode : plan->second_mode;
+      use(h, c);
+    }
+    idle(h);
+    if (adj_of_last_cycle(h) != adj_expected) {
+      fprintf(stderr, "  s + %d: adjustment %lld, expected %lld\n", offset,
+              adj_of_last_cycle(h), adj_expected);
+      wrong++;
+    }
+    if (offset < KTM_SERVO_BUSY && servo_state(h) != before->state) {
+      fprintf(stderr, "  s + %d: state %d, expected %d held\n", offset + 1,
+              servo_state(h), before->state);
+      wrong++;
+    }
+  }
+  return wrong;
+}
+
+static void servo_read(void *h, ref_servo_t *r)
+{
+  long long integ;
+  long long adj;
+  memset(r, 0, sizeof(*r));
+  r->state = servo_state(h);
+  servo_values(h, &r->lock, &integ, &adj);
+  r->integ = integ;
+  r->adj = adj;
+}
+
+static int servo_matches(void *h, const ref_servo_t *r)
+{
+  ref_servo_t now;
+  servo_read(h, &now);
+  return now.state == r->state && now.lock == r->lock && now.integ == r->integ &&
+         now.adj == r->adj;
+}
+
+static void test_servo_mode_in_busy_time(void)
+{
+  void *h = ktm_new();
+  config_t c;
+  ref_servo_t before;
+  ref_servo_t after;
+  mode_plan_t plan;
+  int64_t offset;
+  edge_result_t edge;
+  int wrong;
+
+  config_reset(&c);
+  c.freq_adj = 4000;
+  c.freq_limit = 1ull << 40;
+  c.kp_mantissa = 1;
+  c.ki_mantissa = 1;
+  c.step_mode = 2;
+  c.step_threshold = (1ull << 47) - 1;
+  c.lock_threshold = 1000;
+  c.unlock_threshold = 1000;
+  c.lock_count = 3;
+  c.servo_mode = KTM_MODE_SOFTWARE;
+  use(h, &c);
+  idles(h, 3);
+  sample_command(h, -100);
+  idles(h, 20);
+  check(adj_of_last_cycle(h) == 4200, "servo adjustment apart from the manual one");
+
+  /* software to off at s + 3 */
+  c.freq_adj = -7;
+  use(h, &c);
+  idle(h);
+  servo_read(h, &before);
+  after = before;
+  sample_command(h, 300);
+  plan.first_at = 3;
+  plan.first_mode = KTM_MODE_OFF;
+  plan.second_at = 0;
+  after.state = KTM_STATE_OFF;
+  after.lock = 0;
+  after.integ = 0;
+  after.adj = -7;
+  wrong = busy_mode_run(h, &c, &plan, &before, &after);
+  check(wrong == 0, "software to off in the busy time: %d cycles differ", wrong);
+  check(servo_matches(h, &after), "software to off after s + 17: off, I 0, manual A");
+
+  /* software to off and back: judged at s + 17 as no change */
+  c.servo_mode = KTM_MODE_SOFTWARE;
+  use(h, &c);
+  idles(h, 3);
+  sample_command(h, -50);
+  idles(h, 20);
+  servo_read(h, &before);
+  after = before;
+  ref_sample(&after, &c, 20, &offset);
+  sample_command(h, 20);
+  plan.first_at = 2;
+  plan.first_mode = 3;
+  plan.second_at = 9;
+  plan.second_mode = KTM_MODE_SOFTWARE;
+  wrong = busy_mode_run(h, &c, &plan, &before, &after);
+  check(wrong == 0, "software to off and back in the busy time: %d cycles differ", wrong);
+  check(servo_matches(h, &after) && after.state == KTM_STATE_TRACKING,
+        "software to off and back: the sample's results, no mode change");
+
+  /* software to 1PPS at s + 5 */
+  idles(h, 5);
+  servo_read(h, &before);
+  after = before;
+  ref_sample(&after, &c, 40, &offset);
+  after.state = KTM_STATE_ACQUIRING;
+  after.lock = 0;
+  sample_command(h, 40);
+  plan.first_at = 5;
+  plan.first_mode = KTM_MODE_PPS;
+  plan.second_at = 0;
+  wrong = busy_mode_run(h, &c, &plan, &before, &after);
+  check(wrong == 0, "software to 1PPS in the busy time: %d cycles differ", wrong);
+  check(servo_matches(h, &after),
+        "software to 1PPS after s + 17: acquiring, the sample's I and A");
+
+  /* 1PPS to software at s + 1, after a 1PPS sample */
+  idles(h, 40);
+  servo_read(h, &before);
+  edge = plain_pulse(h, 4);
+  check(edge.accepted && (ktm_events(h) & KTM_EV_SAMPLE), "1PPS sample in its decision cycle");
+  after = before;
+  ref_sample(&after, &c, edge.e, &offset);
+  after.state = KTM_STATE_ACQUIRING;
+  after.lock = 0;
+  plan.first_at = 1;
+  plan.first_mode = KTM_MODE_SOFTWARE;
+  plan.second_at = 0;
+  wrong = busy_mode_run(h, &c, &plan, &before, &after);
+  check(wrong == 0, "1PPS to software in the busy time: %d cycles differ", wrong);
+  check(servo_matches(h, &after),
+        "1PPS to software after s + 17: acquiring, the sample's I and A");
+  ktm_free(h);
+}
+
+/* ===========================================================================
  * 1PPS output
  * ===========================================================================
  */
@@ -1952,6 +2117,7 @@ int main(int argc, char **argv)
   test_servo_arithmetic();
   test_servo_timing();
   test_pps_in();
+  test_servo_mode_in_busy_time();
   test_pps_out();
   test_run_and_copies();
 
