@@ -1810,3 +1810,7 @@ The following were not run or are not covered:
   top-level tests and the model were written by engineers who did not read
   the RTL.
 * No run of the block uses the late synchronizer model.
+* A sample command that waits for a busy servo is kept by the model if
+  software mode is in use when it arrives. Which mode decides it when the mode
+  changes before it executes is not settled by the specification, and no test
+  changes the mode between a waiting command and its execution.
