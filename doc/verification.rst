@@ -1759,6 +1759,25 @@ other clock ratios are run in simulation by ``unit-kt_tod_cmd_path``. The
 command proof and the accumulator proof read a few internal registers of the
 counter by name.
 
+25 Mutants
+==========
+
+The block has its own table of deliberate test bugs,
+``dv/mutants/tod_mutants.csv``, drawn by ``draw.py --block tod`` across its
+units (the shared crossing wrappers are left out, because the PCS timestamp
+unit's table draws from them) and run by ``make mutants`` beside the other two
+tables. The first 30 rows were drawn from one tree, 15 control and 15 data.
+Row m30 left the table because the project's Verilator build rejects its
+mutated line, and m31 was drawn with ``--add data 1`` to replace it. In the
+last run 28 rows were killed by the tests they were drawn with, the unit
+testbenches of the counter, the servo, the 1PPS input and the register file
+and ``tod:pps_out-1``, and two are waived as equivalent. Row m13 writes all
+ones to the stall count only when it is already all ones, which eqy showed
+equivalent on a scratch copy. Row m04 changes the reset value of a counter
+that is read only after the edge that also loads it. A sequential proof of
+m04 ran 20 minutes without a result, so its waiver rests on the written
+argument. The block's rows took 31 s at three jobs.
+
 26 Coverage
 ===========
 
