@@ -604,9 +604,6 @@ COV_UNIT_FLAGS_kt_apb_regs   := -Wno-MULTIDRIVEN
 COV_UNIT_FLAGS_kt_corr_adder := -Wno-MULTIDRIVEN
 COV_UNIT_FLAGS_kt_residence  := -Wno-MULTIDRIVEN
 
-# This testbench draws its clock's half period at run time
-COV_UNIT_FLAGS_kt_tod_cmd_path := -Wno-ZERODLY
-
 # $(call cov_build,FILE_LIST,TOP,DIR,EXTRA_FLAGS)
 cov_build     = verilator $(COV_FLAGS) $(4) -j 2 -F $(1) --top-module $(2) --Mdir $(3) -o tb \
                   > $(3).log 2>&1 || { echo "coverage: $(2) does not build, see $(3).log"; exit 1; }
