@@ -1644,7 +1644,7 @@ of ``dv/tod/tb/tests.txt``.
 23 Results
 ==========
 
-The figures below come from one ``make test`` run on this tree (16 runs in
+The figures below come from one ``make test`` run on this tree (19 runs in
 each simulator) and from the model's loop runs in ``tod-model``.
 
 .. list-table::
@@ -1782,7 +1782,7 @@ argument. The block's rows took 31 s at three jobs.
 ===========
 
 ``make coverage`` measures the block on its own file list with its own waiver
-file, ``dv/tod/coverage_waivers.txt``, from the 16 top-level runs and the unit
+file, ``dv/tod/coverage_waivers.txt``, from the 19 top-level runs and the unit
 testbenches of the counter, the servo, the 1PPS input, the register file and
 the command path. In the last run it reached 270 of 270 line points, 296 of
 296 branch points and all 29 cover points of the RTL, with 9 points waived.
