@@ -12,3 +12,16 @@ endfunction
 function automatic int unsigned random_below(input int unsigned limit);
   return int'(next_random() % 64'(limit));
 endfunction
+
+function automatic logic chance_per_mille(input int unsigned per_mille);
+  return random_below(1000) < per_mille;
+endfunction
+
+function automatic logic [63:0] random_bits(input int unsigned width);
+  logic [63:0] value;
+  value = next_random();
+  if (width < 64) begin
+    value = value & ((64'd1 << width) - 64'd1);
+  end
+  return value;
+endfunction

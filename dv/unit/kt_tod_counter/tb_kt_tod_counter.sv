@@ -130,10 +130,6 @@ module tb_kt_tod_counter;
     return random_below(100) < percent;
   endfunction
 
-  function automatic logic chance_per_mille(input int unsigned per_mille);
-    return random_below(1000) < per_mille;
-  endfunction
-
   // ==========================================================================
   // Reference
   // ==========================================================================

@@ -392,19 +392,6 @@ module tb_kt_tod_pps_in;
   // Draw of a case statement, kept outside the case expression
   int unsigned choice;
 
-  function automatic bit chance(input int unsigned per_mille);
-    return random_below(1000) < per_mille;
-  endfunction
-
-  function automatic logic [63:0] random_bits(input int unsigned width);
-    logic [63:0] value;
-    value = next_random();
-    if (width < 64) begin
-      value = value & ((64'd1 << width) - 64'd1);
-    end
-    return value;
-  endfunction
-
   // Period of a cycle in 2^-16 ns: 2.56 ns up to about 1 ms, so a second is
   // between a thousand and some hundred million cycles
   function automatic wide_t random_period();
@@ -419,7 +406,7 @@ module tb_kt_tod_pps_in;
   task automatic draw_config(input bit all_fields);
     int unsigned period_ns;
     period_ns = int'(tod_period >>> KT_TOD_OFRAC_W);
-    if (all_fields || chance(300)) begin
+    if (all_fields || chance_per_mille(300)) begin
       choice = random_below(6);
       case (choice)
         0:       cfg.pps_filter = 8'd0;
@@ -428,7 +415,7 @@ module tb_kt_tod_pps_in;
         default: cfg.pps_filter = 8'(random_below(8));
       endcase
     end
-    if (all_fields || chance(300)) begin
+    if (all_fields || chance_per_mille(300)) begin
       choice = random_below(5);
       case (choice)
         0:       cfg.pps_comp = {1'b0, {(KT_TOD_COMP_W - 1) {1'b1}}};
@@ -438,7 +425,7 @@ module tb_kt_tod_pps_in;
         default: cfg.pps_comp = KT_TOD_COMP_W'(random_bits(KT_TOD_COMP_W));
       endcase
     end
-    if (all_fields || chance(300)) begin
+    if (all_fields || chance_per_mille(300)) begin
       choice = random_below(5);
       case (choice)
         0:       cfg.pps_window = '0;
@@ -447,7 +434,7 @@ module tb_kt_tod_pps_in;
         default: cfg.pps_window = 30'(random_below(1_000_000) * random_below(600));
       endcase
     end
-    if (all_fields || chance(300)) begin
+    if (all_fields || chance_per_mille(300)) begin
       choice = random_below(5);
       case (choice)
         0:       cfg.pps_holdoff = '0;
@@ -456,7 +443,7 @@ module tb_kt_tod_pps_in;
         default: cfg.pps_holdoff = 32'(random_bits(32));
       endcase
     end
-    if (all_fields || chance(300)) begin
+    if (all_fields || chance_per_mille(300)) begin
       choice = random_below(5);
       case (choice)
         0:       cfg.pps_timeout = '0;
@@ -488,7 +475,7 @@ module tb_kt_tod_pps_in;
     case (profile.pulse_kind)
       0:       level_left = 200 + random_below(1500);
       1:       level_left = random_below(3);
-      default: level_left = chance(500) ? random_below(3) : random_below(1500);
+      default: level_left = chance_per_mille(500) ? random_below(3) : random_below(1500);
     endcase
     return 1'b0;
   endfunction
@@ -498,14 +485,14 @@ module tb_kt_tod_pps_in;
     wide_t offset;
     pps       = next_pps(pps);
     tod_event = '0;
-    if (chance(profile.event_per_mille)) begin
-      if (chance(200)) begin
+    if (chance_per_mille(profile.event_per_mille)) begin
+      if (chance_per_mille(200)) begin
         tod_event.load = 1'b1;
         tod_now = modulo(wide_t'(random_bits(48)) * SECOND + wide_t'(random_bits(45)), EPOCH);
       end else begin
         choice = random_below(4);
         case (choice)
-          0:       offset = chance(500) ? ERR_LIMIT : -ERR_LIMIT;
+          0:       offset = chance_per_mille(500) ? ERR_LIMIT : -ERR_LIMIT;
           1:       offset = wide_t'(random_bits(32)) - (wide_t'(1) <<< 31);
           default: offset = modulo(wide_t'(random_bits(47)), 2 * ERR_LIMIT + 1) - ERR_LIMIT;
         endcase
@@ -518,11 +505,11 @@ module tb_kt_tod_pps_in;
     if (profile.scatter) begin
       tod_now = (tod_now / SECOND) * SECOND + wide_t'(random_bits(22));
       if (profile.near_epoch) begin
-        tod_now = (chance(500) ? 0 : EPOCH - SECOND) + wide_t'(random_bits(22));
+        tod_now = (chance_per_mille(500) ? 0 : EPOCH - SECOND) + wide_t'(random_bits(22));
       end
       // Now and then exactly on the window or on half a second, with the
       // compensation undone
-      if (chance(profile.exact_per_mille)) begin
+      if (chance_per_mille(profile.exact_per_mille)) begin
         offset = wide_t'(cfg.pps_window) <<< KT_TOD_OFRAC_W;
         choice = random_below(3);
         case (choice)
@@ -532,20 +519,20 @@ module tb_kt_tod_pps_in;
         endcase
         tod_now = modulo((tod_now / SECOND) * SECOND + offset + wide_t'(cfg.pps_comp), EPOCH);
       end
-      if (chance(500)) begin
+      if (chance_per_mille(500)) begin
         tod_now = tod_now + SECOND - wide_t'(random_bits(23)) - 1;
       end
     end
     time_now   = modulo(time_now + time_period, TIME_MOD);
     tod_early  = port_time(tod_now);
     time_early = KT_TOD_TIME_W'(time_now);
-    if (chance(profile.config_per_mille)) begin
+    if (chance_per_mille(profile.config_per_mille)) begin
       draw_config(1'b0);
     end
-    if (chance(profile.state_per_mille)) begin
-      servo_state = chance(500) ? KT_TOD_STATE_LOCKED : kt_tod_state_e'(random_below(5));
+    if (chance_per_mille(profile.state_per_mille)) begin
+      servo_state = chance_per_mille(500) ? KT_TOD_STATE_LOCKED : kt_tod_state_e'(random_below(5));
     end
-    clear = chance(profile.clear_per_mille);
+    clear = chance_per_mille(profile.clear_per_mille);
   endtask
 
   // ==========================================================================
@@ -573,7 +560,7 @@ module tb_kt_tod_pps_in;
     time_early = '0;
     tod_event  = '0;
     clear      = 1'b0;
-    if (chance(300)) begin
+    if (chance_per_mille(300)) begin
       pps        = 1'b1;
       level_left = random_below(50);
       stat_high_at_reset++;
@@ -594,7 +581,7 @@ module tb_kt_tod_pps_in;
     for (int unsigned n = 0; n < cycles; n++) begin
       @(negedge clk_i);
       check_registered();
-      if (chance(profile.reset_per_mille)) begin
+      if (chance_per_mille(profile.reset_per_mille)) begin
         apply_reset(1 + random_below(3));
         @(negedge clk_i);
         check_registered();
@@ -632,7 +619,7 @@ module tb_kt_tod_pps_in;
     tod_period  = random_period();
     time_period = random_period();
     draw_config(1'b1);
-    servo_state = chance(500) ? KT_TOD_STATE_LOCKED : kt_tod_state_e'(random_below(5));
+    servo_state = chance_per_mille(500) ? KT_TOD_STATE_LOCKED : kt_tod_state_e'(random_below(5));
     if (profile.exact_per_mille > 200) begin
       servo_state     = KT_TOD_STATE_TRACKING;
       cfg.pps_holdoff = '0;

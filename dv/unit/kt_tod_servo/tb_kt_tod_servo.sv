@@ -483,19 +483,6 @@ module tb_kt_tod_servo;
   // Draw of a case statement, kept outside the case expression
   int unsigned choice;
 
-  function automatic bit chance(input int unsigned per_mille);
-    return random_below(1000) < per_mille;
-  endfunction
-
-  function automatic logic [63:0] random_bits(input int unsigned width);
-    logic [63:0] value;
-    value = next_random();
-    if (width < 64) begin
-      value = value & ((64'd1 << width) - 64'd1);
-    end
-    return value;
-  endfunction
-
   function automatic kt_tod_gain_t random_gain();
     kt_tod_gain_t gain;
     choice = random_below(6);
@@ -514,9 +501,9 @@ module tb_kt_tod_servo;
       4:       gain.shift = -6'(random_below(33));
       default: gain.shift = 6'(random_bits(6));
     endcase
-    if (profile.extremes && chance(500)) begin
+    if (profile.extremes && chance_per_mille(500)) begin
       gain.mantissa = 16'hFFFF;
-      gain.shift    = chance(500) ? 6'sd31 : 6'(random_below(32));
+      gain.shift    = chance_per_mille(500) ? 6'sd31 : 6'(random_below(32));
     end
     return gain;
   endfunction
@@ -560,7 +547,7 @@ module tb_kt_tod_servo;
   function automatic logic signed [KT_TOD_ERR_W-1:0] random_err();
     logic signed [KT_TOD_ERR_W-1:0] err;
     logic signed [KT_TOD_ERR_W-1:0] base;
-    if (profile.lock_friendly && chance(998)) begin
+    if (profile.lock_friendly && chance_per_mille(998)) begin
       err = KT_TOD_ERR_W'($signed(random_bits(12))) - 48'sd2048;
       return err;
     end
@@ -586,7 +573,7 @@ module tb_kt_tod_servo;
           default: base = KT_TOD_ERR_W'(cfg.unlock_threshold);
         endcase
         err = base + KT_TOD_ERR_W'(random_below(3)) - 48'sd1;
-        if (chance(500)) begin
+        if (chance_per_mille(500)) begin
           err = -err;
         end
       end
@@ -598,16 +585,16 @@ module tb_kt_tod_servo;
   endfunction
 
   task automatic draw_config(input bit all_fields);
-    if (all_fields || chance(300)) begin
+    if (all_fields || chance_per_mille(300)) begin
       cfg.kp = random_gain();
     end
-    if (all_fields || chance(300)) begin
+    if (all_fields || chance_per_mille(300)) begin
       cfg.ki = random_gain();
     end
-    if (all_fields || chance(300)) begin
+    if (all_fields || chance_per_mille(300)) begin
       cfg.step_mode = kt_tod_step_mode_e'(random_below(4));
     end
-    if (all_fields || chance(300)) begin
+    if (all_fields || chance_per_mille(300)) begin
       choice = random_below(4);
       case (choice)
         0:       cfg.step_threshold = '0;
@@ -616,11 +603,11 @@ module tb_kt_tod_servo;
         default: cfg.step_threshold = KT_TOD_STEP_TH_W'(random_bits(47));
       endcase
     end
-    if (all_fields || chance(300)) begin
+    if (all_fields || chance_per_mille(300)) begin
       cfg.lock_threshold   = random_threshold();
       cfg.unlock_threshold = random_threshold();
     end
-    if (all_fields || chance(300)) begin
+    if (all_fields || chance_per_mille(300)) begin
       choice = random_below(5);
       case (choice)
         0:       cfg.lock_count = '0;
@@ -629,14 +616,14 @@ module tb_kt_tod_servo;
         default: cfg.lock_count = 8'(random_below(5));
       endcase
     end
-    if (all_fields || chance(300)) begin
+    if (all_fields || chance_per_mille(300)) begin
       cfg.freq_adj = random_manual();
     end
     if (profile.lock_friendly) begin
       cfg.step_threshold   = KT_TOD_STEP_TH_W'(KT_TOD_ERR_MAX);
       cfg.lock_threshold   = KT_TOD_THRESH_W'(3000);
       cfg.unlock_threshold = KT_TOD_THRESH_W'(2000 + random_below(200));
-      if (chance(900)) begin
+      if (chance_per_mille(900)) begin
         cfg.lock_count = 8'd255;
       end
     end
@@ -644,25 +631,25 @@ module tb_kt_tod_servo;
 
   // Inputs of one cycle, driven after the falling edge
   task automatic drive_cycle();
-    if (chance(profile.mode_per_mille)) begin
+    if (chance_per_mille(profile.mode_per_mille)) begin
       cfg.servo_mode = kt_tod_servo_mode_e'(random_below(4));
     end
-    if (chance(profile.limit_per_mille)) begin
+    if (chance_per_mille(profile.limit_per_mille)) begin
       limit = random_limit();
     end
-    if (chance(profile.config_per_mille)) begin
+    if (chance_per_mille(profile.config_per_mille)) begin
       draw_config(1'b0);
     end
     cfg.freq_limit   = limit;
-    pps_sample.valid = chance(profile.sample_per_mille);
+    pps_sample.valid = chance_per_mille(profile.sample_per_mille);
     pps_sample.err   = random_err();
-    sw_sample.valid  = chance(profile.sample_per_mille);
+    sw_sample.valid  = chance_per_mille(profile.sample_per_mille);
     sw_sample.err    = random_err();
-    pps_missing      = chance(profile.missing_per_mille);
-    tod_event.step   = chance(profile.event_per_mille);
-    tod_event.load   = chance(profile.event_per_mille / 2);
+    pps_missing      = chance_per_mille(profile.missing_per_mille);
+    tod_event.step   = chance_per_mille(profile.event_per_mille);
+    tod_event.load   = chance_per_mille(profile.event_per_mille / 2);
     tod_event.offset = KT_TOD_ERR_W'(random_bits(48));
-    clear            = chance(profile.clear_per_mille);
+    clear            = chance_per_mille(profile.clear_per_mille);
   endtask
 
   // ==========================================================================
@@ -709,7 +696,7 @@ module tb_kt_tod_servo;
       if (rst_ni) begin
         check_outputs();
       end
-      if (chance(profile.reset_per_mille)) begin
+      if (chance_per_mille(profile.reset_per_mille)) begin
         rst_ni = 1'b0;
         stat_resets++;
         reference_reset();
