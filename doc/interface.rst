@@ -411,8 +411,9 @@ The pacing credit ``C`` counts bytes and is zero after reset. In every cycle
 * the number of bytes (set ``tkeep`` bits) of a beat of an admitted frame
   transferred in that cycle, and
 * at the end of an admitted frame (its ``tlast`` beat, or the cycle of a cut,
-  section 6.7), ``max(0, 60 - length) + PACE_OVERHEAD``, where ``length`` is
-  the number of bytes sent to the MAC.
+  section 6.7), ``max(0, 60 - length) + PACE_OVERHEAD``, with
+  ``PACE_OVERHEAD`` as it is in that cycle, where ``length`` is the number of
+  bytes sent to the MAC.
 
 With the reset overhead of 24 bytes this paces frames at exactly the 25GbE wire
 rate, so the MAC needs ready only to pause (for example for PFC). Back-to-back
@@ -421,7 +422,8 @@ gap beyond this rule.
 
 A valid beat transferred between frames with ``sof`` clear is dropped with
 every beat up to and including its ``tlast`` beat, and each dropped beat
-increments ``EGR_DROP_BEATS``. Dropped beats are not charged.
+increments ``EGR_DROP_BEATS``. Dropped beats are not charged. The ``sof`` bit
+of a beat inside an admitted frame is ignored.
 
 A MAC that lowers ``mac_tx_ready_i`` must still take, whole, every frame whose
 first beat reaches it up to 11 cycles later.
@@ -691,13 +693,13 @@ which an admitted frame is open and ``fab_rx_tvalid_i`` is low, the frame is
 cut: the last beat already taken becomes the frame's last beat toward the MAC,
 with ``tlast`` and ``mac_tx_stomp_o`` set and its ``tkeep`` unchanged. The rest
 of the fabric frame is taken and dropped up to and including its ``tlast`` beat,
-and ``FAB_GAP`` increments once. A cut frame is never counted as a runt. A
+and ``FAB_GAP`` increments once. These beats are not counted in
+``EGR_DROP_BEATS``. A cut frame is never counted as a runt. A
 cut frame whose whole correctionField arrived before the cut is edited and
-counted in ``CORRECTED``, and is stomped like every cut frame. The ``err`` bit
-of a dropped beat is ignored.
+counted in ``CORRECTED``, and is stomped like every cut frame.
 
-A fabric last beat with ``tuser.err`` set stomps the frame and increments
-``FAB_ERR``.
+The last beat of an admitted frame with ``tuser.err`` set stomps the frame and
+increments ``FAB_ERR``. The ``err`` bit of every dropped beat is ignored.
 
 6.8 Stomped frames
 ------------------
@@ -807,7 +809,8 @@ error.
 
 Each path samples the configuration at the start of a frame and uses it for the
 whole frame, so a write never changes a frame in flight. The egress path
-samples mode, latency and rate ratio in the cycle of admission. The ingress
+samples mode, latency and rate ratio in the cycle of admission, and takes
+``PACE_OVERHEAD`` at the frame's end (section 6.1). The ingress
 path samples mode, link delay and asymmetry in the cycle the first beat is
 presented. A write whose access phase ends in the same cycle as an admission
 or a first beat is not seen by that frame and is seen by the next one.
@@ -875,7 +878,7 @@ Counters are 32 bits wide, read-only, and saturate at 0xFFFF_FFFF. A write of
      - cut frame (section 6.7)
    * - 0x080
      - ``FAB_ERR``
-     - fabric last beat with ``err`` set
+     - last beat of an admitted frame with ``err`` set
 
 An event is counted a few cycles after it is visible at the ports. The
 counters are exact once both paths have been idle for 16 cycles.
@@ -1431,6 +1434,9 @@ saturate at 0xFFFF_FFFF.
      - valid slot with sync header 2'b00 or 2'b11 taken while alignment
        valid is high
 
+``MISPLACED``, ``MISSING`` and ``BAD_HEADER`` are counted within three cycles
+after the cycle in which the slot is at the tap.
+
 A channel clears its counters when it receives a new counter clear number
 (section 20.3), and at its first configuration copy after either reset. It
 counts the clears it performs, modulo 256, and returns that count with its
@@ -1454,10 +1460,10 @@ flag rather than dropped. The flags are listed below.
      - the start is in lane 4 (types 0x33 and 0x66), clear for lane 0
    * - 1
      - ``UNLOCKED``
-     - the stamp's ``FEC`` is on and the slot tracker is not locked in the
-       point block's cycle, or alignment valid is low in the start block's
-       or the point block's cycle, or the start block is the first valid slot
-       after a descrambler restart with ``BYPASS`` clear
+     - the stamp's ``FEC`` is on and the slot tracker is not locked after the
+       point block's cycle, its mark included, or alignment valid is low in
+       the start block's or the point block's cycle, or the start block is the
+       first valid slot after a descrambler restart with ``BYPASS`` clear
    * - 2
      - ``UNCONFIGURED``
      - the channel had no valid configuration copy when the start block was
@@ -1542,7 +1548,8 @@ channel's ``CONFIGURED`` status level.
 -----------------
 
 The register file counts ``pclk_i`` cycles since the last status copy of each
-channel, or since ``prst_ni`` rose. ``STALLED`` is high while the count is
+channel, or since ``prst_ni`` rose. The count is 0 in the ``pclk_i`` cycle in
+which ``prst_ni`` rises. ``STALLED`` is high while the count is
 greater than ``STALL_TIMEOUT``. The count saturates at 131,071, above every
 ``STALL_TIMEOUT``, so ``STALLED`` stays high however long the copies stop. A
 channel whose clock has stopped or that is held in reset is therefore shown
@@ -1678,7 +1685,8 @@ write.
 20.4 Status and interrupt
 -------------------------
 
-The status levels of each channel are listed below.
+The status levels of each channel are listed below. ``LOCK`` in a copy is one
+tap cycle older than ``ALIGN``.
 
 .. list-table::
    :header-rows: 1
@@ -1719,7 +1727,8 @@ copies carry the same count of clears (section 18.4), or when the count of
 clears differs and the new value is not zero. A clear, including the one
 after a register reset, therefore raises no event by itself. A counter bit is
 set at the edge after the one at which its status copy lands.
-The stall bit is set when ``STALLED`` rises. A write of 1 clears a bit, and a
+The stall bit is set at the ``pclk_i`` edge after the one at which ``STALLED``
+rises. A write of 1 clears a bit, and a
 set in the same cycle wins. ``irq_o`` is high when any bit is set in both
 ``INT_STATUS`` and ``INT_ENABLE``. It comes from a flop, one ``pclk_i``
 cycle after the registers.
@@ -1730,8 +1739,9 @@ cycle after the registers.
 Each channel keeps its last stamp and flags, which return to 0 with the
 channel's reset. A read of ``STAMP_LO`` returns bits 31:0 of the last stamp in
 the current status copy and loads bits 63:32 and the flags of the same copy
-into a holding register, which ``STAMP_HI`` and ``STAMP_FLAGS`` return. The
-two words of one stamp are therefore read by ``STAMP_LO`` and then
+into a holding register, which ``STAMP_HI`` and ``STAMP_FLAGS`` return. A
+``STAMP_LO`` read while ``MIRROR_VALID`` is low returns 0 and loads 0. The two
+words of one stamp are therefore read by ``STAMP_LO`` and then
 ``STAMP_HI``, even if a new stamp lands in between. The holding register
 returns to 0 with ``prst_ni`` and keeps its value across a channel reset.
 
@@ -2029,8 +2039,10 @@ in ``CMD_ERRORS``.
 ``BUSY``, the code and the operands are judged at the edge that ends the setup
 phase of the write.
 
-A command is pending from its write until a valid status copy returns
-``EXECUTED`` equal to ``SEQ`` with the time domain configured. If ``IN_RESET``
+A command is pending from its write until the ``pclk_i`` edge after the one at
+which a valid status copy returns ``EXECUTED`` equal to ``SEQ`` with the time
+domain configured, so one ``CMD_STATUS`` read can show ``EXECUTED`` equal to
+``SEQ`` with ``BUSY`` high. If ``IN_RESET``
 is high while a command is pending, the command is dropped: it stops being
 pending, ``DROPPED`` is set until the next accepted command write, the
 ``DROPPED`` event is raised and ``CMD_DROPPED`` counts it. A dropped command
@@ -2494,8 +2506,8 @@ writes are always taken.
 
 The register file counts ``pclk_i`` cycles since the last status copy or since
 ``prst_ni`` rose. The count is 0 in the cycle in which a status copy lands and
-in the first cycle after ``prst_ni`` rises, and grows by one in every cycle
-after that. ``STALLED`` is high while the count is greater than
+in the ``pclk_i`` cycle in which ``prst_ni`` rises, and grows by one in every
+cycle after that. ``STALLED`` is high while the count is greater than
 ``STALL_TIMEOUT``. A stopped ``clk_i`` or a time domain held in reset
 therefore shows as stalled, while the APB port goes on reading the last copy.
 
@@ -2895,7 +2907,7 @@ changes and changes back between two copies raises no ``STATE`` event.
    * - ``CMD_ERROR``
      - The edge that ends the access phase of the refused write
    * - ``STALL``
-     - The edge at which the stall count becomes greater than
+     - The edge after the one at which the stall count becomes greater than
        ``STALL_TIMEOUT`` (section 30.3)
 
 31.5 Counters
