@@ -28,8 +28,8 @@
 #define KT_PTS_ID_MINOR_SHIFT          0u
 #define KT_PTS_ID_MINOR_MASK           0x000000FFu
 #define KT_PTS_ID_BLOCK_VALUE          0x5054u   /* "PT" */
-#define KT_PTS_VERSION_MAJOR           0u
-#define KT_PTS_VERSION_MINOR           1u
+#define KT_PTS_VERSION_MAJOR           1u
+#define KT_PTS_VERSION_MINOR           0u
 
 /* ============================================================================
  * CTRL

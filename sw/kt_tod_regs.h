@@ -185,7 +185,7 @@
 #define KT_TOD_CMD_ARG_RESET               0x00000000u
 
 /* A write to CMD is refused with PSLVERR while BUSY is high, for a code
- * outside 1 to 5 and for operands out of range. It acts on the whole word
+ * outside 1 to 6 and for operands out of range. It acts on the whole word
  * whatever the strobes and reads 0. */
 #define KT_TOD_CMD_OFFSET                  0x070u
 #define KT_TOD_CMD_RESET                   0x00000000u
@@ -199,8 +199,8 @@
 #define KT_TOD_CMD_SAMPLE                  5u   /* sample {ARG1[15:0], ARG0}, signed */
 #define KT_TOD_CMD_SNAPSHOT                6u   /* no operands */
 
-/* Operand limits: |step offset| and |sample| up to just below one second in
- * 2^-16 ns, loaded nanoseconds below one second */
+/* Operand limits: |step offset| up to just below one second in 2^-16 ns,
+ * loaded nanoseconds below one second */
 #define KT_TOD_STEP_MAX_HI                 0x00003B9Au
 #define KT_TOD_STEP_MAX_LO                 0xC9FFFFFFu
 #define KT_TOD_STEP_MAX                    0x00003B9AC9FFFFFFull   /* 65,535,999,999,999 */
