@@ -705,9 +705,9 @@ increments ``FAB_ERR``. The ``err`` bit of every dropped beat is ignored.
 ------------------
 
 A frame is stomped (``mac_tx_stomp_o`` on its last beat) when any of the
-following holds: it was cut, its fabric last beat had ``err`` set, it is a
-corrected frame with its residence out of range, or it is edited and a residue
-check failed. The bytes of a stomped frame outside the correctionField and the
+following holds: it was cut, its last beat had ``err`` set, it is a corrected
+frame with its residence out of range, or it is edited and a residue check
+failed. The bytes of a stomped frame outside the correctionField and the
 UDP checksum are unchanged. Those two fields carry their old value, their new
 value or, after an upset, a wrong value.
 
@@ -807,13 +807,15 @@ error.
 7.3 When configuration takes effect
 -----------------------------------
 
-Each path samples the configuration at the start of a frame and uses it for the
-whole frame, so a write never changes a frame in flight. The egress path
-samples mode, latency and rate ratio in the cycle of admission, and takes
-``PACE_OVERHEAD`` at the frame's end (section 6.1). The ingress
-path samples mode, link delay and asymmetry in the cycle the first beat is
-presented. A write whose access phase ends in the same cycle as an admission
-or a first beat is not seen by that frame and is seen by the next one.
+Each path samples the configuration that edits a frame at the start of the
+frame and uses it for the whole frame, so a write never changes the bytes of a
+frame in flight. The egress path samples mode, latency and rate ratio in the
+cycle of admission. The ingress path samples mode, link delay and asymmetry in
+the cycle the first beat is presented. A write whose access phase ends in the
+same cycle as an admission or a first beat is not seen by that frame and is
+seen by the next one. ``PACE_OVERHEAD`` is the exception: the egress path takes
+it at the frame's end (section 6.1), so a write during a frame changes the
+charge at its end.
 
 8 Counters
 ==========
@@ -895,7 +897,8 @@ The outcome of requests that meet on one register or resource is listed below.
    * - Requests in the same cycle
      - Outcome
    * - Write of a configuration register and an egress admission
-     - The admitted frame uses the old value
+     - The admitted frame uses the old value, except ``PACE_OVERHEAD``, which
+       is charged as it is at the frame's end
    * - Write of a configuration register and an ingress first beat
      - The frame uses the old value
    * - Counter clear and an event of that counter
