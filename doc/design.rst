@@ -382,17 +382,17 @@ synchronizer as ordinary paths of the local clock. The reset figures of
      - Removal (endpoints)
      - Clear to output (paths)
    * - ``tx_rst_ni``
-     - +1,993.3 ps (420, 6 on ``pclk_i``)
-     - +57.5 ps (414)
-     - +801.0 ps (1)
+     - +2,125.5 ps (420, 6 on ``pclk_i``)
+     - +82.2 ps (414)
+     - +790.5 ps (1)
    * - ``rx_rst_ni``
-     - +2,034.8 ps (427, 6 on ``pclk_i``)
-     - +57.9 ps (421)
-     - +813.3 ps (1)
+     - +2,080.8 ps (427, 6 on ``pclk_i``)
+     - +74.0 ps (421)
+     - +827.5 ps (1)
    * - ``prst_ni``
-     - +2,023.8 ps (309, 8 on the channel clocks)
-     - +54.8 ps (301)
-     - +829.6 ps (35)
+     - +1,951.0 ps (309, 8 on the channel clocks)
+     - +64.2 ps (301)
+     - +796.0 ps (35)
 
 The transmit and receive resets each reach one output, the stamp valid,
 because the stamp data flops have no reset.

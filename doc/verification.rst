@@ -1168,8 +1168,15 @@ that rule, and the upper residence difference and the low carry became
 injection points. The RTL did not change, so the release and its ``ID`` stay
 at 1.0. ``make ci``, with ``make gatesim``, was run on the tree that also
 holds the PCS timestamp unit, from a clean clone through ``.ci/run``, and
-passed. ``make pnr`` and ``make equiv`` were not run again, and the upset
-tests do not run on the netlist.
+passed. The upset tests do not run on the netlist.
+
+Later commits changed the flow under the layout: the reset ports passed to
+synthesis, the reset hook, and the report check, which now also reads the
+clock period and the port delays of the final SDC. ``make pnr`` and ``make
+equiv`` were therefore run again on the tree of commit 39f379d, whose RTL,
+constraints and flow are those of all three released blocks. The layout
+passed with the figures of the first run and the added SDC check, both
+netlists were proved equal, and the README gives that run's figures.
 
 #####################################
 PCS timestamp unit verification
@@ -1504,6 +1511,12 @@ answer unless its guard against glitches on clocks and clears is off, so the
 job runs without it and the crossings are bounded by the SDC instead. A planted
 inverter on ``tx_stamp_o[5]`` in a copy of the routed netlist gave
 not-equivalent (exit 1).
+
+The README's figures come from ``make pnr-pts`` and ``make equiv-pts`` run on
+the tree of commit 39f379d, which holds the released RTL with the final flow
+and report check. Both passed. The figures it replaced came from a tree that
+was not recorded: synthesis now gives 20,728 cells where they gave 20,592, and
+the worst slack of each kind in the README moved by up to 42 ps.
 
 20 Limits
 =========
@@ -2095,8 +2108,11 @@ take the other domain's reset, each with its reason. A name that matches nothing
 synthesis. ``syn/pnr_check.py`` reads the flow's final SDC and netlist as
 well, and fails the run unless each clock has its period of 2.56 ns and every
 other port has separate minimum and maximum delays. The figures are in the
-README. The flow took 234 s on the 8-core build machine, which other runs
-shared at the time.
+README. They come from ``make pnr-tod`` and ``make equiv-tod`` run on the tree
+of commit 39f379d, which holds the released RTL (``ID`` 0x544F_0100). Both
+passed, and the layout figures are the ones the README gave before. The flow
+took 197 s on the 8-core build machine, beside the layouts of the other two
+blocks.
 
 Once, by hand, the routed design was also read into the static timing
 analyzer to check the constraints. Its constraint check found no
