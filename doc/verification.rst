@@ -1175,8 +1175,8 @@ synthesis, the reset hook, and the report check, which now also reads the
 clock period and the port delays of the final SDC. ``make pnr`` and ``make
 equiv`` were therefore run again on the tree of commit 39f379d, whose RTL,
 constraints and flow are those of all three released blocks. The layout
-passed with the figures of the first run and the added SDC check, both
-netlists were proved equal, and the README gives that run's figures.
+passed, with the figures the README already gave and the added SDC check, and
+both netlists were proved equal.
 
 #####################################
 PCS timestamp unit verification
