@@ -117,8 +117,8 @@
 /* ============================================================================
  * STATUS (read-only levels)
  * ========================================================================== */
+/* STATUS has no fixed reset value, because it shows levels. */
 #define KT_PTS_STATUS_OFFSET           0x020u
-#define KT_PTS_STATUS_RESET            0x00000000u
 
 /* Level bits of one channel, shifted by KT_PTS_CH_SHIFT for receive */
 #define KT_PTS_STATUS_IN_RESET_BIT     0u
