@@ -2683,7 +2683,8 @@ the time domain has it in use (section 31.7).
    * - 0x074
      - ``CMD_STATUS``
      - RO
-     - 0x0001_0000, ``BUSY`` clears when the reload ends (section 31.7)
+     - 0x0001_0000. ``BUSY`` clears once the reload has ended and a status
+       copy shows the time domain configured (section 26.1)
      - [7:0] ``SEQ``, [15:8] ``EXECUTED`` of the status copy, [16] ``BUSY``,
        [17] ``DROPPED``
    * - 0x080

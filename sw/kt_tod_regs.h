@@ -210,7 +210,7 @@
 #define KT_TOD_CMD_LOAD_SEC_HI_MASK        0x0000FFFFu
 
 #define KT_TOD_CMD_STATUS_OFFSET           0x074u
-#define KT_TOD_CMD_STATUS_RESET            0x00010000u   /* BUSY, clears when the reload ends */
+#define KT_TOD_CMD_STATUS_RESET            0x00010000u   /* BUSY set */
 #define KT_TOD_CMD_STATUS_SEQ_SHIFT        0u
 #define KT_TOD_CMD_STATUS_SEQ_MASK         0x000000FFu
 #define KT_TOD_CMD_STATUS_EXECUTED_SHIFT   8u
